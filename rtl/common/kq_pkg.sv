@@ -1,0 +1,387 @@
+// =============================================================================
+// kq_pkg.sv : shared widths, encodings, constants and types
+// =============================================================================
+
+package kq_pkg;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int NumChannels = 8;
+  localparam int NumFrames = 4;
+  localparam int NumInputs = 2;
+  localparam int NumTriggers = 4;
+  localparam int NumResultBits = 32;
+  localparam int NumDiscSets = 4;
+  localparam int NumCorrelators = 8;
+
+  localparam int Lanes = 4;
+  localparam int AdcLanes = 2;
+  localparam int SampleWidth = 16;
+  localparam int TimeWidth = 48;
+  localparam int PhaseWidth = 32;
+  localparam int FreqWidth = 28;
+  localparam int AmpWidth = 16;
+  localparam int EnvSampleWidth = 16;
+  localparam int EnvScaleWidth = 17;
+  localparam int SincosWidth = 18;
+  localparam int SkewWidth = 8;
+  localparam int SlewWidth = 16;
+  localparam int TimeoutWidth = 32;
+  localparam int WaitWidth = 44;
+  localparam int PulseDurWidth = 16;
+  localparam int WindowWidth = 32;
+  localparam int DurationWidth = 44;
+
+  localparam int ChannelIdWidth = $clog2(NumChannels);
+  localparam int FrameIdWidth = $clog2(NumFrames);
+  localparam int ResultBitWidth = $clog2(NumResultBits);
+  localparam int TriggerIdWidth = $clog2(NumTriggers);
+  localparam int DiscSetWidth = $clog2(NumDiscSets);
+
+  // ===========================================================================
+  // Memories
+  // ===========================================================================
+
+  localparam int InstrWidth = 64;
+  localparam int ProgDepth = 1024;
+  localparam int ProgAddrWidth = $clog2(ProgDepth);
+  localparam int LineWidth = 256;
+  localparam int InstrPerLine = LineWidth / InstrWidth;
+  localparam int ProgLines = ProgDepth / InstrPerLine;
+  localparam int ProgLineAddrWidth = $clog2(ProgLines);
+
+  localparam int EnvDepth = 16384;
+  localparam int EnvAddrWidth = $clog2(EnvDepth);
+  localparam int EnvPerLine = LineWidth / EnvSampleWidth;
+  localparam int EnvLines = EnvDepth / EnvPerLine;
+  localparam int EnvLineAddrWidth = $clog2(EnvLines);
+  localparam int EnvMacros = 4;
+  localparam int EnvMacroDepth = EnvLines / EnvMacros;
+  localparam int EnvWindow = Lanes + 1;
+  localparam int EnvIdWidth = 6;
+  localparam int NumEnvIds = 1 << EnvIdWidth;
+  localparam int EnvLenWidth = EnvAddrWidth + 1;
+  localparam int StretchWidth = 5;
+  localparam int MaxStretch = 16;
+  localparam int EnvFracWidth = 16;
+
+  localparam int WeightDepth = 4096;
+  localparam int WeightAddrWidth = $clog2(WeightDepth);
+
+  // host memory bus, line granular
+  localparam int MemLineAddrWidth = 11;
+  localparam int MemRspLatency = 2;
+  localparam int EnvRdLatency = 2;
+
+  // ===========================================================================
+  // Timing constants, in clock cycles
+  // ===========================================================================
+
+  localparam int LOut = 19;
+  localparam int LResult = 10;
+  localparam int LDeliver = 2;
+  localparam int LStart = 12;
+  localparam int LSync = 4;
+  localparam int LBar = 4;
+  localparam int LSwap = 6;
+  localparam int LReg = 3;
+  localparam int LDrain = 84;
+  localparam int MinRoDelay = 4;
+
+  // ===========================================================================
+  // Instruction encoding
+  // ===========================================================================
+
+  typedef enum logic [3:0] {
+    OP_ILLEGAL = 4'h0,
+    OP_STA     = 4'h1,
+    OP_STF     = 4'h2,
+    OP_STP     = 4'h3,
+    OP_STAP    = 4'h4,
+    OP_RDO     = 4'h5,
+    OP_WAIT    = 4'h6,
+    OP_SYNC    = 4'h7,
+    OP_BAR     = 4'h8,
+    OP_END     = 4'h9
+  } opcode_e;
+
+  typedef enum logic [1:0] {
+    COND_ALWAYS   = 2'd0,
+    COND_IF_SET   = 2'd1,
+    COND_IF_CLEAR = 2'd2,
+    COND_ILLEGAL  = 2'd3
+  } cond_mode_e;
+
+  // common header
+  localparam int OpcodeMsb = 63;
+  localparam int OpcodeLsb = 60;
+  localparam int SilentBit = 59;
+  localparam int FrameMsb = 58;
+  localparam int FrameLsb = 57;
+  localparam int CondModeMsb = 56;
+  localparam int CondModeLsb = 55;
+  localparam int CondBitMsb = 54;
+  localparam int CondBitLsb = 50;
+  localparam int EnvIdMsb = 49;
+  localparam int EnvIdLsb = 44;
+  localparam int DurMsb = 43;
+  localparam int DurLsb = 28;
+
+  // pulse payloads
+  localparam int AmpMsb = 15;
+  localparam int AmpLsb = 0;
+  localparam int FreqMsb = 27;
+  localparam int FreqLsb = 0;
+  localparam int StpModeBit = 16;
+  localparam int StpPhaseMsb = 15;
+  localparam int StpPhaseLsb = 0;
+  localparam int StapAmpMsb = 27;
+  localparam int StapAmpLsb = 14;
+  localparam int StapPhaseMsb = 13;
+  localparam int StapPhaseLsb = 0;
+
+  // RDO
+  localparam int RdoBitMsb = 54;
+  localparam int RdoBitLsb = 50;
+  localparam int RdoInputBit = 43;
+  localparam int RdoDiscMsb = 42;
+  localparam int RdoDiscLsb = 41;
+  localparam int RdoResvMsb = 40;
+  localparam int RdoResvLsb = 32;
+  localparam int RdoWindowMsb = 31;
+  localparam int RdoWindowLsb = 0;
+
+  // WAIT, SYNC, BAR
+  localparam int WaitMsb = 43;
+  localparam int WaitLsb = 0;
+  localparam int SyncTrigMsb = 33;
+  localparam int SyncTrigLsb = 32;
+  localparam int BarMaskMsb = 39;
+  localparam int BarMaskLsb = 32;
+  localparam int TimeoutMsb = 31;
+  localparam int TimeoutLsb = 0;
+
+  // ===========================================================================
+  // Error and halt codes
+  // ===========================================================================
+
+  typedef enum logic [7:0] {
+    ERR_NONE               = 8'h00,
+    ERR_ILLEGAL_OPCODE     = 8'h01,
+    ERR_ILLEGAL_FIELD      = 8'h02,
+    ERR_ZERO_DURATION      = 8'h03,
+    ERR_ENV_RANGE          = 8'h04,
+    ERR_SHORT_END          = 8'h05,
+    ERR_FETCH_PAST_END     = 8'h06,
+    ERR_QUEUE_UNDERRUN     = 8'h07,
+    ERR_SYNC_TIMEOUT       = 8'h08,
+    ERR_BAR_TIMEOUT        = 8'h09,
+    ERR_BAR_MEMBER_HALTED  = 8'h0a,
+    ERR_COND_LATE          = 8'h10,
+    ERR_COND_INVALID       = 8'h11,
+    ERR_STALE_RESULT       = 8'h12,
+    ERR_RDO_BUSY           = 8'h13,
+    ERR_RDO_COLLISION      = 8'h14,
+    ERR_RDO_UPDATE_MODE    = 8'h15,
+    ERR_RO_CLEAR_IN_WINDOW = 8'h16,
+    ERR_TRIGGER_GLITCH     = 8'h18,
+    ERR_START_TIME         = 8'h20,
+    ERR_START_BUSY         = 8'h21,
+    ERR_START_RO_CLEAR     = 8'h22,
+    ERR_REG_LOCKED         = 8'h28,
+    ERR_REG_VALUE          = 8'h29,
+    ERR_MEM_LOCKED         = 8'h2a,
+    ERR_MEM_BURST          = 8'h2b,
+    ERR_SOFT_RESET         = 8'h2c,
+    ERR_CAPTURE_OVERFLOW   = 8'h30,
+    ERR_CAPTURE_WRITE      = 8'h31
+  } err_code_e;
+
+  typedef enum logic [3:0] {
+    SRC_CH0      = 4'd0,
+    SRC_CH1      = 4'd1,
+    SRC_CH2      = 4'd2,
+    SRC_CH3      = 4'd3,
+    SRC_CH4      = 4'd4,
+    SRC_CH5      = 4'd5,
+    SRC_CH6      = 4'd6,
+    SRC_CH7      = 4'd7,
+    SRC_TIMEBASE = 4'd8,
+    SRC_TRIGGER  = 4'd9,
+    SRC_HOST_REG = 4'd10,
+    SRC_HOST_MEM = 4'd11,
+    SRC_RO0      = 4'd12,
+    SRC_RO1      = 4'd13,
+    SRC_MEAS     = 4'd14,
+    SRC_CAPTURE  = 4'd15
+  } err_source_e;
+
+  localparam int NumErrSources = 16;
+  localparam int ErrDetailWidth = 16;
+
+  // ===========================================================================
+  // Channel state
+  // ===========================================================================
+
+  typedef enum logic [2:0] {
+    CH_IDLE     = 3'd0,
+    CH_PRIMED   = 3'd1,
+    CH_RUNNING  = 3'd2,
+    CH_DRAINING = 3'd3,
+    CH_DONE     = 3'd4,
+    CH_HALTED   = 3'd5,
+    CH_STOPPED  = 3'd6
+  } ch_state_e;
+
+  // ===========================================================================
+  // Register map (byte addresses on the AXI4-Lite port)
+  // ===========================================================================
+
+  localparam int RegAddrWidth = 16;
+  localparam int RegDataWidth = 32;
+
+  // block bases
+  localparam logic [15:0] RegGlobalBase = 16'h0000;
+  localparam logic [15:0] RegTimebaseBase = 16'h0100;
+  localparam logic [15:0] RegTriggerBase = 16'h0200;
+  localparam logic [15:0] RegErrlogBase = 16'h0300;
+  localparam logic [15:0] RegEnvBase = 16'h0400;
+  localparam logic [15:0] RegChannelBase = 16'h1000;
+  localparam logic [15:0] RegChannelSpan = 16'h0100;
+  localparam logic [15:0] RegReadoutBase = 16'h2000;
+  localparam logic [15:0] RegMeasBase = 16'h3000;
+  localparam logic [15:0] RegCaptureBase = 16'h4000;
+
+  // global block
+  localparam logic [7:0] RegId = 8'h00;
+  localparam logic [7:0] RegVersion = 8'h04;
+  localparam logic [7:0] RegScratch = 8'h08;
+  localparam logic [31:0] BlockId = 32'h4b51_4355;
+  localparam logic [31:0] BlockVersion = 32'h0001_0000;
+
+  // time base and start block
+  localparam logic [7:0] RegTimeLo = 8'h00;
+  localparam logic [7:0] RegTimeHi = 8'h04;
+  localparam logic [7:0] RegStartTimeLo = 8'h08;
+  localparam logic [7:0] RegStartTimeHi = 8'h0c;
+  localparam logic [7:0] RegStartCmd = 8'h10;
+  localparam logic [7:0] RegChanSummary = 8'h18;
+
+  // START command fields
+  localparam int StartChanMaskLsb = 0;
+  localparam int StartAbsoluteBit = 8;
+  localparam int StartClearBit = 9;
+  localparam int StartRoClearLsb = 12;
+
+  // trigger block, one word per trigger
+  localparam logic [7:0] RegTrigWidth = 8'h00;
+  localparam logic [7:0] RegTrigGlitch = 8'h10;
+  localparam logic [7:0] RegTrigLevel = 8'h20;
+
+  // error log block
+  localparam logic [7:0] RegLogStatus = 8'h00;
+  localparam logic [7:0] RegLogTimeLo = 8'h04;
+  localparam logic [7:0] RegLogTimeHi = 8'h08;
+  localparam logic [7:0] RegLogInfo = 8'h0c;
+  localparam logic [7:0] RegLogDrops = 8'h10;
+  localparam logic [7:0] RegLogSticky = 8'h14;
+  localparam logic [7:0] RegIrqStatus = 8'h18;
+  localparam logic [7:0] RegIrqEnable = 8'h1c;
+
+  // envelope block
+  localparam logic [7:0] RegEnvCount = 8'h00;
+
+  // channel block
+  localparam logic [7:0] RegChCtrl = 8'h00;
+  localparam logic [7:0] RegChCmd = 8'h04;
+  localparam logic [7:0] RegChStatus = 8'h08;
+  localparam logic [7:0] RegChSkew = 8'h0c;
+  localparam logic [7:0] RegChSlew = 8'h10;
+  localparam logic [7:0] RegChTimeout = 8'h14;
+  localparam logic [7:0] RegChViolation = 8'h18;
+  localparam logic [7:0] RegChClipI = 8'h1c;
+  localparam logic [7:0] RegChClipQ = 8'h20;
+  localparam logic [7:0] RegChPc = 8'h24;
+
+  localparam logic [31:0] DefaultTimeout = 32'h0100_0000;
+
+  // ===========================================================================
+  // Memory map (byte addresses on the AXI4 slave port)
+  // ===========================================================================
+
+  localparam int AxiIdWidth = 4;
+  localparam int MemDataWidth = 64;
+  localparam int CapAddrWidth = 40;
+  localparam int CapDataWidth = 128;
+  localparam int MemAddrWidth = 20;
+  localparam logic [19:0] MemProgBase = 20'h0_0000;
+  localparam logic [19:0] MemProgChanSpan = 20'h0_4000;
+  localparam logic [19:0] MemProgBankSpan = 20'h0_2000;
+  localparam logic [19:0] MemEnvBase = 20'h2_0000;
+  localparam logic [19:0] MemEnvSpan = 20'h0_8000;
+  localparam logic [19:0] MemDescBase = 20'h2_8000;
+  localparam logic [19:0] MemDescSpan = 20'h0_0200;
+  localparam logic [19:0] MemWeightBase = 20'h3_0000;
+  localparam logic [19:0] MemWeightSpan = 20'h0_2000;
+
+  // ===========================================================================
+  // Types
+  // ===========================================================================
+
+  typedef logic [TimeWidth-1:0] time_t;
+  typedef logic [PhaseWidth-1:0] phase_t;
+  typedef logic signed [SampleWidth-1:0] sample_t;
+
+  typedef struct packed {
+    logic                    flat;
+    logic [EnvAddrWidth-1:0] start;
+    logic [EnvLenWidth-1:0]  length;
+    logic [StretchWidth-1:0] stretch;
+  } env_desc_t;
+
+  typedef struct packed {
+    logic [ProgAddrWidth-1:0]   pc;
+    opcode_e                    op;
+    logic                       halt;
+    err_code_e                  halt_code;
+    logic                       silent;
+    logic [FrameIdWidth-1:0]    frame;
+    cond_mode_e                 cond_mode;
+    logic [ResultBitWidth-1:0]  cond_bit;
+    logic [DurationWidth-1:0]   duration;
+    logic                       amp_upd;
+    logic signed [AmpWidth-1:0] amp;
+    logic                       freq_upd;
+    logic [FreqWidth-1:0]       freq;
+    logic                       phase_upd;
+    logic                       phase_add;
+    phase_t                     phase;
+    env_desc_t                  env;
+    logic                       rdo_input;
+    logic [ResultBitWidth-1:0]  rdo_bit;
+    logic [DiscSetWidth-1:0]    rdo_disc;
+    logic [TriggerIdWidth-1:0]  sync_trigger;
+    logic [NumChannels-1:0]     bar_mask;
+    logic [TimeoutWidth-1:0]    timeout;
+  } instr_t;
+
+  typedef struct packed {
+    logic                       active;
+    logic                       start;
+    logic                       run_start;
+    logic                       frames_clear;
+    logic                       on;
+    logic [FrameIdWidth-1:0]    frame;
+    logic signed [AmpWidth-1:0] amp;
+    logic                       freq_upd;
+    logic [FreqWidth-1:0]       freq;
+    logic                       phase_upd;
+    logic                       phase_add;
+    phase_t                     phase;
+    logic                       env_restart;
+    env_desc_t                  env;
+  } ctrl_t;
+
+endpackage

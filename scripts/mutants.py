@@ -1,0 +1,393 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants.py : draw one-line RTL mutants and run them
+# =============================================================================
+
+import argparse
+import csv
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor, as_completed
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from run_tests import printed_something, read_tests, run_command  # noqa: E402
+
+TABLE = "dv/mutants/mutants.tsv"
+TESTS = "dv/tests/tests.list"
+WORK = Path("build/mutants")
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "kind", "status"]
+COPIED = ["rtl", "dv", "scripts"]
+BUILD_FAILED = 3
+
+# =============================================================================
+# Operators
+# =============================================================================
+
+# Every entry is (pattern, replacement, kind). The kind follows the operator:
+# decisions are control, arithmetic and bit operations are datapath.
+OPERATORS = [
+    (r"(?<![=!<>])==(?!=)", "!=", "control"),
+    (r"!=(?!=)", "==", "control"),
+    (r"&&", "||", "control"),
+    (r"\|\|", "&&", "control"),
+    (r"(?<![<])<(?![<=])", "<=", "control"),
+    (r"(?<![-=>|])>(?![>=])", ">=", "control"),
+    (r"(?<![>])>=", ">", "control"),
+    (r"\b1'b1\b", "1'b0", "control"),
+    (r"\b1'b0\b", "1'b1", "control"),
+    (r"!(\w+)", r"\1", "control"),
+    (r"(?<![+])\+(?![+:=])", "-", "datapath"),
+    (r"(?<![-])-(?![-:>=])", "+", "datapath"),
+    (r"(?<![|])\|(?![|=-])", "&", "datapath"),
+    (r"(?<![&])&(?![&=])", "|", "datapath"),
+    (r"~(\w+)", r"\1", "datapath"),
+    (r"(?<![\w'$])\d+(?![\w'.])", "constant", "datapath"),
+]
+
+TERNARY = re.compile(r"\?\s*([^?:;()\[\]]+?)\s*:\s*([^?:;()\[\]]+?)(?=\s*[;)]|\s*$)")
+
+SKIP_START = re.compile(
+    r"^(input|output|inout|logic|wire|reg|bit|byte|int|integer|genvar|parameter|"
+    r"localparam|typedef|automatic|module|package|import|function|task|interface|"
+    r"modport|struct|enum|union|for|bind|default|`)\b"
+)
+SKIP_END = re.compile(r"^end\w*\b(?!\s+else\b)")
+SKIP_ANYWHERE = re.compile(
+    r"\b(assert|assume|cover|property|sequence|disable iff)\b|\$(error|fatal|warning|info|display)|\""
+    r"|\bbegin\s*:"
+)
+
+
+def outside_brackets(line):
+    """Flags per character: True where the character is not inside [...]."""
+    depth, flags = 0, []
+    for char in line:
+        if char == "[":
+            depth += 1
+        flags.append(depth == 0)
+        if char == "]":
+            depth = max(0, depth - 1)
+    return flags
+
+
+def assignment_position(line):
+    """Index of the first '<=' at parenthesis depth 0, taken as the assignment."""
+    depth = 0
+    for index, char in enumerate(line):
+        depth += {"(": 1, ")": -1}.get(char, 0)
+        if depth == 0 and line.startswith("<=", index):
+            return index
+    return -1
+
+
+def mutations(line):
+    """All (start, end, replacement, kind) faults of one code line."""
+    free = outside_brackets(line)
+    assignment = assignment_position(line)
+    found = []
+    for pattern, replacement, kind in OPERATORS:
+        for match in re.finditer(pattern, line):
+            if not free[match.start()]:
+                continue
+            if replacement == "constant":
+                text = str(int(match.group()) + 1)
+            else:
+                text = match.expand(replacement)
+            found.append((match.start(), match.end(), text, kind))
+    for match in re.finditer(r"<=", line):
+        if match.start() != assignment and free[match.start()]:
+            found.append((match.start(), match.end(), "<", "control"))
+    for match in TERNARY.finditer(line):
+        swapped = f"? {match.group(2)} : {match.group(1)}"
+        found.append((match.start(), match.end(), swapped, "control"))
+    return found
+
+
+def masked_lines(path):
+    """Yield (number, raw, code), where code blanks out comments in raw."""
+    in_comment = False
+    for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
+        code = []
+        index = 0
+        while index < len(raw):
+            if in_comment:
+                if raw.startswith("*/", index):
+                    in_comment = False
+                    code.append("  ")
+                    index += 2
+                    continue
+                code.append(" ")
+            elif raw.startswith("/*", index):
+                in_comment = True
+                code.append("  ")
+                index += 2
+                continue
+            elif raw.startswith("//", index):
+                code.append(" " * (len(raw) - index))
+                break
+            else:
+                code.append(raw[index])
+            index += 1
+        yield number, raw, "".join(code)
+
+
+def candidate_lines(path):
+    """Yield (number, raw, code) of the lines that may be mutated."""
+    for number, raw, code in masked_lines(path):
+        stripped = code.strip()
+        if not stripped or SKIP_ANYWHERE.search(stripped):
+            continue
+        if SKIP_START.match(stripped) or SKIP_END.match(stripped):
+            continue
+        if mutations(code):
+            yield number, raw, code
+
+
+def unique_span(line, start, end):
+    """Widen [start, end) by whole words until its first occurrence is here."""
+    while True:
+        left = start + len(line[start:end]) - len(line[start:end].lstrip())
+        right = end - (len(line[start:end]) - len(line[start:end].rstrip()))
+        if line.find(line[left:right]) == left:
+            return left, right
+        while start > 0 and line[start - 1] == " ":
+            start -= 1
+        while start > 0 and line[start - 1] != " ":
+            start -= 1
+        while end < len(line) and line[end] == " ":
+            end += 1
+        while end < len(line) and line[end] != " ":
+            end += 1
+
+
+# =============================================================================
+# Table
+# =============================================================================
+
+
+def read_table(path):
+    with open(path, newline="") as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+        reader = csv.DictReader(lines, delimiter="\t", quoting=csv.QUOTE_NONE)
+        if reader.fieldnames != COLUMNS:
+            raise ValueError(f"{path}: header must be {' '.join(COLUMNS)}")
+        return list(reader)
+
+
+def append_rows(path, rows):
+    new_file = not Path(path).exists()
+    Path(path).parent.mkdir(parents=True, exist_ok=True)
+    with open(path, "a", newline="") as handle:
+        writer = csv.DictWriter(
+            handle, COLUMNS, delimiter="\t", quoting=csv.QUOTE_NONE, lineterminator="\n"
+        )
+        if new_file:
+            writer.writeheader()
+        writer.writerows(rows)
+
+
+# =============================================================================
+# Draw
+# =============================================================================
+
+
+def draw(args):
+    rows = read_table(args.table) if Path(args.table).exists() else []
+    taken = {(row["file"], row["line"]) for row in rows}
+    candidates = {}
+    for path in args.files:
+        relative = os.path.relpath(path)
+        if relative.startswith("..") or relative.split(os.sep)[0] not in COPIED:
+            print(f"ERROR {path} is not under {', '.join(COPIED)}")
+            return 1
+        for number, raw, code in candidate_lines(relative):
+            if (relative, str(number)) not in taken:
+                candidates[f"{relative}:{number}"] = (raw, code)
+
+    # shuf fed with the repeated seed gives the same draw on every machine.
+    drawn = subprocess.run(
+        ["bash", "-c", 'shuf -n "$1" --random-source=<(yes "$2")', "shuf", str(args.count),
+         str(args.seed)],
+        input="".join(f"{entry}\n" for entry in candidates),
+        capture_output=True,
+        text=True,
+        check=True,
+    ).stdout.split()
+
+    prefix = f"{args.unit}_"
+    numbers = [int(row["id"][len(prefix):]) for row in rows
+               if row["id"].startswith(prefix) and row["id"][len(prefix):].isdigit()]
+    next_number = max(numbers, default=0) + 1
+    added = []
+    for entry in drawn:
+        path, number = entry.rsplit(":", 1)
+        raw, code = candidates[entry]
+        chooser = random.Random(f"{args.seed}:{entry}")
+        start, end, replacement, kind = chooser.choice(mutations(code))
+        span_start, span_end = unique_span(raw, start, end)
+        old = raw[span_start:span_end]
+        new = raw[span_start:start] + replacement + raw[end:span_end]
+        added.append({"id": f"{prefix}{next_number:02d}", "unit": args.unit, "file": path,
+                      "line": number, "old": old, "new": new, "test": "", "kind": kind,
+                      "status": "active"})
+        next_number += 1
+
+    append_rows(args.table, added)
+    for row in added:
+        print(f"{row['id']}\t{row['file']}:{row['line']}\t{row['old']}  ->  {row['new']}")
+    print(f"{len(added)} rows added to {args.table} from {len(candidates)} candidate lines")
+    return 0
+
+
+# =============================================================================
+# Run
+# =============================================================================
+
+
+def copied_path(path):
+    parts = Path(path).parts
+    return bool(parts) and not Path(path).is_absolute() and ".." not in parts \
+        and parts[0] in COPIED
+
+
+def make_copy(destination):
+    shutil.rmtree(destination, ignore_errors=True)
+    for folder in COPIED:
+        shutil.copytree(folder, destination / folder,
+                        ignore=shutil.ignore_patterns("__pycache__", "build"))
+
+
+def run_test(copy, test, log_path):
+    """Return 'pass', 'fail', 'timeout' or 'nobuild' for one test in a copy."""
+    tests = read_tests(copy / TESTS)
+    command, timeout = tests[test]
+    status, _ = run_command(command, timeout, log_path, cwd=copy)
+    if status == BUILD_FAILED:
+        return "nobuild"
+    if status is None:
+        return "timeout"
+    return "pass" if status == 0 and printed_something(log_path) else "fail"
+
+
+def run_baseline(test):
+    copy = WORK / f"baseline_{test}"
+    make_copy(copy)
+    result = run_test(copy, test, WORK / f"baseline_{test}.log")
+    shutil.rmtree(copy, ignore_errors=True)
+    return result
+
+
+def run_row(row):
+    copy = WORK / row["id"]
+    make_copy(copy)
+    target = copy / row["file"]
+    if not target.is_file():
+        shutil.rmtree(copy, ignore_errors=True)
+        return "GONE"
+    lines = target.read_text().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index]:
+        shutil.rmtree(copy, ignore_errors=True)
+        return "GONE"
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    target.write_text("\n".join(lines))
+
+    result = run_test(copy, row["test"], WORK / f"{row['id']}.log")
+    if result in ("fail", "timeout"):
+        shutil.rmtree(copy, ignore_errors=True)
+        return "KILLED" if result == "fail" else "KILLED-TIMEOUT"
+    return "SURVIVED" if result == "pass" else "NOBUILD"
+
+
+def run(args):
+    try:
+        rows = read_table(args.table)
+        tests = read_tests(TESTS)
+    except (OSError, ValueError) as error:
+        print(f"ERROR {error}")
+        print("0 passed, 1 failed")
+        return 1
+
+    WORK.mkdir(parents=True, exist_ok=True)
+    passed = failed = 0
+    active = []
+    for row in rows:
+        if args.ids and row["id"] not in args.ids:
+            continue
+        status = (row["status"] or "").strip()
+        if status.startswith("waived:"):
+            print(f"WAIVED {row['id']} ({status[len('waived:'):].strip()})")
+        elif status != "active" or not row["line"].isdigit() or not copied_path(row["file"]):
+            print(f"BADROW {row['id']}")
+            failed += 1
+        elif row["test"] not in tests:
+            print(f"NOTEST {row['id']} (test '{row['test']}' is not listed)")
+            failed += 1
+        else:
+            active.append(row)
+
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        # A mutant only counts as killed by a test that passes without it.
+        broken = set()
+        if not args.no_baseline:
+            baselines = {test: pool.submit(run_baseline, test)
+                         for test in sorted({row["test"] for row in active})}
+            for test, job in baselines.items():
+                if job.result() != "pass":
+                    print(f"BASELINE-FAIL {test} (see {WORK}/baseline_{test}.log)")
+                    broken.add(test)
+
+        jobs = {}
+        for row in active:
+            if row["test"] in broken:
+                print(f"UNTESTED {row['id']} ({row['test']} fails unmutated)")
+                failed += 1
+            else:
+                jobs[pool.submit(run_row, row)] = row
+        for job in as_completed(jobs):
+            row = jobs[job]
+            verdict = job.result()
+            print(f"{verdict} {row['id']} ({row['unit']}, {row['kind']}, {row['test']})",
+                  flush=True)
+            if verdict.startswith("KILLED"):
+                passed += 1
+            else:
+                failed += 1
+
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+# =============================================================================
+# Main
+# =============================================================================
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Draw and run one-line RTL mutants.")
+    parser.add_argument("--table", default=TABLE)
+    commands = parser.add_subparsers(dest="command", required=True)
+
+    draw_parser = commands.add_parser("draw", help="append drawn rows to the table")
+    draw_parser.add_argument("--unit", required=True)
+    draw_parser.add_argument("--files", nargs="+", required=True)
+    draw_parser.add_argument("--count", type=int, required=True)
+    draw_parser.add_argument("--seed", required=True)
+
+    run_parser = commands.add_parser("run", help="run every active row")
+    run_parser.add_argument("ids", nargs="*", help="rows to run (default: all)")
+    run_parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    run_parser.add_argument("--no-baseline", action="store_true",
+                            help="skip the unmutated run of each test")
+
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
