@@ -1,0 +1,353 @@
+=========================
+Kembs-QCU Interface
+=========================
+
+1 Ports
+=======
+
+``kq_top`` has flat ports only. Every output is driven from a flop. The
+clock, reset, converter and trigger ports are listed below.
+
+==================  =====  ====================  ===========================================
+Port                Dir    Width                 Description
+==================  =====  ====================  ===========================================
+``clk``             in     1                     clock, 320 MHz
+``rst_n``           in     1                     synchronous reset, active low
+``dac_i_o``         out    [7:0][3:0][15:0]      I samples, channel, lane, signed
+``dac_q_o``         out    [7:0][3:0][15:0]      Q samples, channel, lane, signed
+``adc_data_i``      in     [1:0][1:0][15:0]      ADC samples, input, lane, signed
+``adc_oor_i``       in     [1:0]                 out-of-range flag per input, per cycle
+``trig_i``          in     [3:0]                 trigger lines, asynchronous
+``irq_o``           out    1                     interrupt, active high, level
+==================  =====  ====================  ===========================================
+
+Lane 0 of a DAC or ADC port holds the earliest sample of the cycle.
+
+1.1 AXI4-Lite slave
+-------------------
+
+The register port follows AXI4-Lite with the signals below. AWPROT and ARPROT
+are not present.
+
+==================  =====  ======  ==============================================
+Port                Dir    Width   Description
+==================  =====  ======  ==============================================
+``s_axil_awaddr``   in     16      write address, bits 1:0 ignored
+``s_axil_awvalid``  in     1
+``s_axil_awready``  out    1
+``s_axil_wdata``    in     32
+``s_axil_wstrb``    in     4       must be all ones
+``s_axil_wvalid``   in     1
+``s_axil_wready``   out    1
+``s_axil_bresp``    out    2       OKAY, SLVERR or DECERR
+``s_axil_bvalid``   out    1
+``s_axil_bready``   in     1
+``s_axil_araddr``   in     16      read address, bits 1:0 ignored
+``s_axil_arvalid``  in     1
+``s_axil_arready``  out    1
+``s_axil_rdata``    out    32
+``s_axil_rresp``    out    2
+``s_axil_rvalid``   out    1
+``s_axil_rready``   in     1
+==================  =====  ======  ==============================================
+
+The port handles one access at a time. It asserts AWREADY and WREADY together,
+in a cycle in which both AWVALID and WVALID are high, so a write is accepted in
+one cycle *C* and takes effect in cycle *C* + L_REG. A read is accepted in its
+AR handshake cycle *C* and samples the register in cycle *C* + 1. When a
+write and a read are both waiting, the write is accepted first, so the read
+returns the written value. No new access is accepted until the previous
+response has been taken. A write whose WSTRB is not all ones completes with
+SLVERR, changes nothing and is logged (``REG_VALUE``). An address that no
+register decodes completes with DECERR.
+
+1.2 AXI4 slave
+--------------
+
+The memory port follows AXI4 with the signals below. The optional signals
+(lock, cache, prot, QoS, region, user) are not present.
+
+==================  =====  ======  ==============================================
+Port                Dir    Width   Description
+==================  =====  ======  ==============================================
+``s_axi_awid``      in     4
+``s_axi_awaddr``    in     20
+``s_axi_awlen``     in     8
+``s_axi_awsize``    in     3       at most 3 (8 bytes)
+``s_axi_awburst``   in     2       FIXED or INCR
+``s_axi_awvalid``   in     1
+``s_axi_awready``   out    1
+``s_axi_wdata``     in     64
+``s_axi_wstrb``     in     8
+``s_axi_wlast``     in     1
+``s_axi_wvalid``    in     1
+``s_axi_wready``    out    1
+``s_axi_bid``       out    4
+``s_axi_bresp``     out    2
+``s_axi_bvalid``    out    1
+``s_axi_bready``    in     1
+``s_axi_arid``      in     4
+``s_axi_araddr``    in     20
+``s_axi_arlen``     in     8
+``s_axi_arsize``    in     3
+``s_axi_arburst``   in     2
+``s_axi_arvalid``   in     1
+``s_axi_arready``   out    1
+``s_axi_rid``       out    4
+``s_axi_rdata``     out    64
+``s_axi_rresp``     out    2
+``s_axi_rlast``     out    1
+``s_axi_rvalid``    out    1
+``s_axi_rready``    in     1
+==================  =====  ======  ==============================================
+
+The port accepts up to four write and four read bursts before their responses
+are taken. Writes are carried out in AW order and reads in AR order, and
+responses return in the same order with the burst's ID. Each beat is decoded
+on its own address. INCR bursts advance by 2^AWSIZE bytes, FIXED bursts repeat
+the address. A WRAP burst, or a size above 3, completes with SLVERR for every
+beat and is logged (``MEM_BURST``). Bytes whose WSTRB bit is clear are not
+changed. A read returns the whole 64-bit word that holds the address.
+
+A write response is sent only after every beat of the burst has reached its
+memory. BRESP is the worst response of its beats (DECERR above SLVERR above
+OKAY). A beat that is refused by an access rule (specification section 9.2) is
+not written and gives SLVERR. A beat to an unmapped address gives DECERR and is
+not logged. RRESP is given per beat, and a refused read beat returns zero.
+
+1.3 AXI4 master
+---------------
+
+The capture port is a write-only AXI4 master with the signals below. The
+capture engine is not built in this release, so AWVALID and WVALID stay low and
+BREADY is high.
+
+==================  =====  ======  ==============================================
+Port                Dir    Width   Description
+==================  =====  ======  ==============================================
+``m_axi_awid``      out    4
+``m_axi_awaddr``    out    40
+``m_axi_awlen``     out    8
+``m_axi_awsize``    out    3       always 4 (16 bytes)
+``m_axi_awburst``   out    2       always INCR
+``m_axi_awcache``   out    4
+``m_axi_awprot``    out    3
+``m_axi_awvalid``   out    1
+``m_axi_awready``   in     1
+``m_axi_wdata``     out    128
+``m_axi_wstrb``     out    16
+``m_axi_wlast``     out    1
+``m_axi_wvalid``    out    1
+``m_axi_wready``    in     1
+``m_axi_bid``       in     4
+``m_axi_bresp``     in     2
+``m_axi_bvalid``    in     1
+``m_axi_bready``    out    1
+==================  =====  ======  ==============================================
+
+2 Memory map
+============
+
+The memories are mapped on the AXI4 slave as listed below. Each 64-bit word is
+little-endian. Every address not listed completes with DECERR.
+
+================================  ============================  ==================================
+Address                           Memory                        Layout
+================================  ============================  ==================================
+0x00000 + 0x4000 c + 0x2000 b     program bank b of channel c   instruction a at byte offset 8 a
+0x20000 to 0x27fff                envelope memory               sample x at byte offset 2 x
+0x28000 to 0x281ff                descriptor table              entry i at byte offset 8 i
+0x30000 to 0x31fff                weights, input 0              sample x at byte offset 2 x
+0x32000 to 0x33fff                weights, input 1              sample x at byte offset 2 x
+================================  ============================  ==================================
+
+A descriptor entry holds the fields below. Entry 0 reads as zero and a write
+to it has no effect.
+
+=======  ========  ==============================================================
+Bits     Field     Description
+=======  ========  ==============================================================
+13:0     start     first sample address
+30:16    length    number of samples, 1 to 16,384
+35:32    stretch   stretch minus one (0 selects 1, 15 selects 16)
+=======  ========  ==============================================================
+
+All other descriptor bits read as zero. The weight memories are not built in
+this release and their addresses complete with DECERR.
+
+3 Registers
+===========
+
+Registers are 32 bits wide on the AXI4-Lite port. Bits not listed read as zero
+and are ignored on write. The access types are RW (read and write), RO (read
+only, writes ignored), WO (write only, reads zero), W1C (write one to clear)
+and WC (any write clears).
+
+3.1 Global block (0x0000)
+-------------------------
+
+The global block identifies the design.
+
+=======  ==========  ======  ============  =========================================
+Offset   Name        Access  Reset         Description
+=======  ==========  ======  ============  =========================================
+0x00     ID          RO      0x4b514355    block identifier
+0x04     VERSION     RO      0x00010000    register map version
+0x08     SCRATCH     RW      0             free for software
+=======  ==========  ======  ============  =========================================
+
+3.2 Time base and run control (0x0100)
+--------------------------------------
+
+These registers read the time base and start the channels.
+
+=======  ==============  ======  ======  ==========================================================
+Offset   Name            Access  Reset   Description
+=======  ==============  ======  ======  ==========================================================
+0x00     TIME_LO         RO      0       time base bits 31:0, also latches bits 47:32 for TIME_HI
+0x04     TIME_HI         RO      0       bits 15:0 hold the latched bits 47:32
+0x08     START_TIME_LO   RW      0       absolute start time bits 31:0
+0x0c     START_TIME_HI   RW      0       bits 15:0 hold start time bits 47:32
+0x10     START           WO      0       start command, fields below
+0x18     SUMMARY         RO      0       7:0 busy, 15:8 halted, 23:16 done, 31:24 stopped
+=======  ==============  ======  ======  ==========================================================
+
+The START command has the fields below.
+
+=======  ==========  ============================================================
+Bits     Field       Description
+=======  ==========  ============================================================
+7:0      channels    channels to start
+8        absolute    1 starts at START_TIME, 0 starts L_START after the command
+9        clear       clear the frames of the selected channels
+13:12    ro_clear    readout NCOs to clear
+=======  ==========  ============================================================
+
+3.3 Triggers (0x0200)
+---------------------
+
+Each trigger *n* (0 to 3) has a filter width and a glitch counter.
+
+=============  ============  ======  ======  ==================================================
+Offset         Name          Access  Reset   Description
+=============  ============  ======  ======  ==================================================
+0x00 + 4 n     WIDTH_n       RW      1       7:0 filter width W, 0 acts as 1, locked in SYNC
+0x10 + 4 n     GLITCH_n      WC      0       rejected level changes, saturating
+0x20           LEVEL         RO      0       3:0 filtered trigger levels
+=============  ============  ======  ======  ==================================================
+
+3.4 Error log and interrupt (0x0300)
+------------------------------------
+
+The log is read one record at a time. LOG_TIME_LO and LOG_TIME_HI show the
+oldest record, and a read of LOG_INFO returns its remaining fields and removes
+it.
+
+=======  ============  ======  ======  ==========================================================
+Offset   Name          Access  Reset   Description
+=======  ============  ======  ======  ==========================================================
+0x00     LOG_STATUS    RO      0       4:0 number of records held (0 to 16)
+0x04     LOG_TIME_LO   RO      0       time of the oldest record, bits 31:0
+0x08     LOG_TIME_HI   RO      0       15:0 time of the oldest record, bits 47:32
+0x0c     LOG_INFO      RO      0       15:0 detail, 23:16 code, 27:24 source, 31 valid; pops
+0x10     LOG_DROPS     WC      0       events lost to a full source slot, saturating
+0x14     LOG_STICKY    W1C     0       15:0 one flag per source that reported any event
+0x18     IRQ_STATUS    W1C     0       causes, below
+0x1c     IRQ_ENABLE    RW      0       one enable per cause
+=======  ============  ======  ======  ==========================================================
+
+The interrupt causes are listed below. ``irq_o`` is the OR of the enabled
+causes.
+
+=====  ==================  ======================================================
+Bit    Cause               Set when
+=====  ==================  ======================================================
+0      log                 the log holds a record (follows the log, not W1C)
+1      halted              a channel enters HALTED
+2      done                a channel enters DONE
+3      capture threshold   not built in this release
+4      capture overflow    not built in this release
+5      capture error       not built in this release
+=====  ==================  ======================================================
+
+3.5 Envelope (0x0400)
+---------------------
+
+=======  ==========  ======  ======  ==================================================
+Offset   Name        Access  Reset   Description
+=======  ==========  ======  ======  ==================================================
+0x00     ENV_COUNT   RW      0       5:0 highest valid envelope ID, locked while busy
+=======  ==========  ======  ======  ==================================================
+
+3.6 Channels (0x1000 + 0x100 c)
+-------------------------------
+
+Each channel *c* has the registers below.
+
+=======  ==========  ======  ============  ====================================================
+Offset   Name        Access  Reset         Description
+=======  ==========  ======  ============  ====================================================
+0x00     CTRL        RW      0             0 mode (0 RF, 1 DC), 1 active bank select
+0x04     CMD         WO      0             0 stop, 1 arm swap, 2 disarm swap
+0x08     STATUS      RO      0             fields below
+0x0c     SKEW        RW      0             7:0 skew in samples
+0x10     SLEW        RW      0             15:0 slew rate per sample, 0 for none
+0x14     TIMEOUT     RW      0x01000000    default SYNC and BAR timeout, 0 refused
+0x18     VIOLATION   W1C     0             0 late, 1 invalid
+0x1c     CLIP_I      WC      0             I samples saturated, saturating count
+0x20     CLIP_Q      WC      0             Q samples saturated, saturating count
+0x24     PC          RO      0             9:0 address of the current instruction
+=======  ==========  ======  ============  ====================================================
+
+CTRL is locked while the channel is busy, and its bank select also while a
+swap is armed. SKEW and SLEW are locked while the channel is busy. A write of
+zero to TIMEOUT completes with SLVERR and is logged (``REG_VALUE``). A CMD write
+with several bits set acts on each of them. The STATUS fields are listed below.
+
+=======  ============  ============================================================
+Bits     Field         Description
+=======  ============  ============================================================
+2:0      state         channel state (specification section 4.1)
+3        bank          active bank
+4        armed         a swap is armed
+5        ready         the armed swap has completed its drain
+15:8     halt_code     code of the last halt, 0 if none since START
+25:16    halt_addr     address of the halting instruction
+=======  ============  ============================================================
+
+4 Requests that meet
+====================
+
+The outcomes where two requests meet on one address or resource are listed
+below.
+
+=======================================================  ==========================================
+Case                                                     Outcome
+=======================================================  ==========================================
+AXI4-Lite read and write waiting together                the write goes first
+AXI4 read and write to one address, both outstanding     order free; the read returns the word
+                                                         before or after each write beat, never a
+                                                         mix within one beat
+swap arm against an AXI4 write to that bank              a beat that reaches the macro port before
+                                                         cycle *C* + L_REG of the arm is written
+                                                         and the arm waits for it; a later beat
+                                                         gets SLVERR
+START against an AXI4 write to the envelope memory       as for the swap arm, with the lock taken
+                                                         in cycle *C* + L_REG of the START
+END in the cycle the arm completes                       the END takes the swap
+stop and a halt in one cycle                             the halt is recorded, the channel ends
+                                                         HALTED
+BAR completion and a member's timeout in one cycle       completion wins
+two RDOs for one input in one cycle                      the lower channel wins, the other is
+                                                         rejected (``RDO_COLLISION``)
+RDOs of several channels for one result bit in a cycle   the lowest channel owns the bit, the
+                                                         others are rejected
+STP and a feedback rule on one frame in one cycle        STP first, then the rule's step is added
+counter clear and an increment in one cycle              the clear acts first, then the increment
+                                                         counts, so the counter reads 1
+read of a counter and an increment in one cycle          the read returns the value before the
+                                                         increment
+host write to a locked setting                           SLVERR, no change, ``REG_LOCKED`` logged
+log pop and a new record in one cycle                    both happen
+two events of one source while its slot is full          the later one increments LOG_DROPS
+=======================================================  ==========================================

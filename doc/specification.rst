@@ -1,0 +1,807 @@
+===========================
+Kembs-QCU Specification
+===========================
+
+1 Design
+========
+
+Kembs-QCU is an eight-channel, instruction-driven qubit control and readout
+sequencer. Every channel runs its own program from on-chip memory and builds
+each pulse from the parameters of its instructions: a numerically controlled
+oscillator (NCO) with four phase frames, an envelope read from a shared
+envelope memory with integer stretch and linear interpolation, amplitude
+scaling, and an output conditioning chain. Each channel drives two DAC lanes
+(I and Q) with four 16-bit samples per clock cycle. Two readout inputs take two
+16-bit ADC samples per cycle each, and their single-shot outcomes are fed back
+into the schedules of all channels.
+
+The block runs on one clock (``clk``, 320 MHz, 3.125 ns) with one synchronous
+active-low reset (``rst_n``). The only asynchronous inputs are the four trigger
+lines. Host access uses three ports: AXI4-Lite (32-bit) for registers, an AXI4
+slave (64-bit) for the program, envelope and weight memories, and an AXI4
+master (128-bit) for capture.
+
+The figure below shows the units and what passes between them.
+
+.. code-block:: text
+
+    AXI4-Lite --> kq_host_regs --register bus--> register block of every unit
+    AXI4 slave -> kq_mem_port --memory bus--> program banks, envelope copies, weights
+                                 +---------------- kq_channel x8 -----------------+
+    trig_i ----> kq_trigger --+  | kq_prog_fetch -> kq_decode -> queue -> kq_issue |
+    kq_timebase --------------+->|   kq_nco (4 frames) -+                          |
+    kq_barrier <------------->+  |   kq_env ------------+-> mix -> kq_cond -> DAC  |
+                                 +-------^--------------------------+-------------+
+                                 outcomes|                 RDO requests|
+    adc x2 -> kq_ro_demod x2 -> results -> kq_meas (outcomes, statistics) -> kq_capture -> AXI4 master
+    every unit -> error events -> kq_errlog -> registers, irq_o
+
+Each channel is set at run time to RF mode (I/Q output) or DC mode (output on
+I, Q held at zero). Each readout input is set at run time to reflectometry or
+charge sensing.
+
+1.1 Features
+------------
+
+The features of the block are listed below.
+
+* Eight channels, each with two program banks of 1,024 64-bit instructions and
+  an atomic bank swap while running.
+* One instruction per cycle per channel sustained, with no dead time between
+  instructions.
+* A 48-bit global time base, START at once or at an absolute time, SYNC on
+  filtered external triggers and cross-channel barriers.
+* Four phase frames per channel with 32-bit accumulators, four phases per
+  cycle and a quarter-wave sine table with first-order correction.
+* A 16K-sample envelope memory, stretch from 1 to 16 with linear
+  interpolation, amplitude scaling and a slew limiter for DC ramps.
+* Output skew of 0 to 255 samples and saturating 16-bit outputs with clip
+  counters.
+* Readout by reflectometry or charge sensing with a 32-bit outcome register
+  that steers conditional instructions within 32 cycles.
+* A timestamped error log and an interrupt output.
+
+2 Conventions
+=============
+
+A cycle is named by the value of the time base during it. The time base is a
+48-bit counter that holds zero in the first cycle after ``rst_n`` is released
+and increments at every rising edge of ``clk`` after that, wrapping at
+2^48. An input presented in cycle *t* is sampled at the edge that ends cycle
+*t*. An output in cycle *t* is the value present at the port during cycle *t*.
+
+The DAC lanes carry four samples per cycle. Lane *k* of cycle *t* is sample
+number 4 *t* + *k*, so lane 0 is the earliest. The ADC inputs carry two samples
+per cycle in the same order.
+
+Each instruction has a start cycle *S*. The start of an instruction is the start
+of the previous one plus the previous one's duration. An instruction takes
+effect on the four samples of its start cycle, which reach the DAC ports in
+cycle *S* + L_OUT when the skew is zero.
+
+A register write is accepted in the cycle *C* in which its AXI4-Lite address and
+data handshakes complete. It takes effect in cycle *C* + L_REG.
+
+All arithmetic is two's complement. ``sat16(x)`` clamps *x* to
+[-32768, 32767]. ``x >>> n`` is an arithmetic right shift, which rounds towards
+minus infinity. Rounding is always done by adding half an LSB before the
+shift, written ``rnd(x, n) = (x + 2^(n-1)) >>> n``.
+
+3 Instruction set
+=================
+
+Instructions are 64 bits wide and are stored four to a 256-bit memory line.
+Bits 63 to 60 hold the opcode. The opcodes are listed in the table below.
+Opcode 0 and every opcode not listed are illegal, so a cleared bank halts
+rather than running.
+
+========  ======  ===============================================================
+Opcode    Name    Action
+========  ======  ===============================================================
+``0x1``   STA     set the amplitude
+``0x2``   STF     set the frequency of a frame
+``0x3``   STP     set or add the phase offset of a frame
+``0x4``   STAP    set the amplitude and the phase offset together
+``0x5``   RDO     read out an input into a result bit, playing a pulse
+``0x6``   WAIT    wait for a number of cycles
+``0x7``   SYNC    wait for a filtered trigger edge
+``0x8``   BAR     wait at a barrier with other channels
+``0x9``   END     end the program or swap banks
+========  ======  ===============================================================
+
+3.1 Encoding
+------------
+
+The four pulse instructions STA, STF, STP and STAP share the layout below.
+
+=========  ========  ===============================================================
+Bits       Field     Meaning
+=========  ========  ===============================================================
+63:60      opcode
+59         silent    1 turns the channel off, 0 turns it on and restarts the envelope
+58:57      frame     phase frame used from this instruction on
+56:55      cond      0 always, 1 if the result bit is set, 2 if clear, 3 illegal
+54:50      bit       result bit tested by the condition, zero when cond is 0
+49:44      env       envelope ID, 0 is the flat envelope
+43:28      duration  cycles until the next instruction starts, 1 to 65,535
+27:0       payload   as listed below
+=========  ========  ===============================================================
+
+The payloads of the pulse instructions are given in the next table. Payload bits
+not listed are reserved.
+
+========  =======  ==============================================================
+Name      Bits     Payload
+========  =======  ==============================================================
+STA       15:0     amplitude *A*, signed, full scale 32,767
+STF       27:0     frequency *F*, bits 31:4 of the per-sample phase increment
+STP       16       0 sets the phase offset, 1 adds to it
+STP       15:0     phase *P*, bits 31:16 of the phase offset
+STAP      27:14    amplitude, signed, bits 15:2 of *A* (bits 1:0 zero)
+STAP      13:0     phase, bits 31:18 of the phase offset, always set
+========  =======  ==============================================================
+
+RDO plays a pulse like the instructions above and opens a readout window. Its
+duration is its window length.
+
+=========  ========  ===============================================================
+Bits       Field     Meaning
+=========  ========  ===============================================================
+63:60      opcode    ``0x5``
+59         silent    as for the pulse instructions
+58:57      frame     as for the pulse instructions
+56:55      cond      reserved, must be 0
+54:50      bit       result bit written by the readout
+49:44      env       envelope ID
+43         input     readout input
+42:41      set       discrimination set
+40:32      reserved
+31:0       window    window length and duration in cycles, 1 to 2^32-1
+=========  ========  ===============================================================
+
+The control instructions use the fields below. Every bit not listed is
+reserved.
+
+========  =======  ==============================================================
+Name      Bits     Field
+========  =======  ==============================================================
+WAIT      43:0     duration in cycles, 1 to 2^44-1
+SYNC      33:32    trigger
+SYNC      31:0     timeout in cycles, 0 selects the channel's default timeout
+BAR       39:32    channel mask, must contain the channel itself
+BAR       31:0     timeout in cycles, 0 selects the channel's default timeout
+END       43:28    duration in cycles, at least L_SWAP
+========  =======  ==============================================================
+
+3.2 Illegal instructions
+------------------------
+
+An instruction is illegal when any of the following holds. The channel then
+halts at the cycle in which the instruction would have started, and nothing
+of the instruction takes effect.
+
+* The opcode is not listed (code ``ILLEGAL_OPCODE``).
+* A reserved bit is set, the condition field is 3, or a BAR mask does not
+  contain the channel itself (code ``ILLEGAL_FIELD``).
+* The duration, window or WAIT duration is zero (code ``ZERO_DURATION``).
+* The envelope ID is not 0 and is above the envelope count, or its descriptor
+  has zero length or runs past the end of the envelope memory (code
+  ``ENV_RANGE``).
+* The END duration is below L_SWAP (code ``SHORT_END``).
+
+The checks are made in the order listed, and the first failing check gives
+the code.
+
+3.3 Pulse semantics
+-------------------
+
+A pulse instruction (STA, STF, STP, STAP, RDO) applies its parameters in its
+start cycle and makes its frame the channel's current frame. Amplitude belongs
+to the channel. Frequency and phase offset belong to the frame. With silent
+clear it turns the channel on and restarts the envelope from its first sample.
+With silent set it turns the channel off, so the pulse path outputs zero, while
+the parameters still update.
+
+WAIT, SYNC and BAR keep the channel on or off. With the channel on, the
+envelope continues and then holds its last sample.
+
+A conditional pulse instruction decides in its start cycle. When the decision
+is false the instruction is skipped, and it behaves exactly as a WAIT of the
+same duration. The channel's on or off state, its envelope and its offsets
+carry on and no parameter changes.
+
+Exact zero at the DAC ports is reserved for a channel that is idle, done,
+halted, stopped or in reset. A running channel that is off still passes the
+output offsets of the conditioning chain.
+
+4 Schedule and run control
+==========================
+
+4.1 Channel states
+------------------
+
+Each channel is in one of the states below. The state is read from the
+channel's status register.
+
+==========  =====  =====================================================================
+State       Code   Meaning
+==========  =====  =====================================================================
+IDLE        0      after reset, output zero
+PRIMED      1      START accepted, first instructions fetched, waiting for the start cycle
+RUNNING     2      issuing instructions
+DRAINING    3      stopped issuing, the last samples are still in the output pipeline
+DONE        4      ended at END without a swap
+HALTED      5      ended on an error, the halt code and address are recorded
+STOPPED     6      ended by a host stop command
+==========  =====  =====================================================================
+
+A channel is busy while PRIMED, RUNNING or DRAINING. When a channel stops
+issuing in cycle *H* (END without swap, halt or stop), its output is exact zero
+from the samples of cycle *H* on. It stays in DRAINING until cycle
+*H* + L_DRAIN, when it enters DONE, HALTED or STOPPED. L_DRAIN covers L_OUT and
+the largest skew, so the final state is reported only once the last sample of
+the run has left the DAC ports. The channel's skew, mode and slew settings stay
+locked until then.
+
+4.2 START
+---------
+
+The START command register names a channel mask and is accepted in cycle *C*.
+An immediate START starts every selected channel in cycle *C* + L_START. An
+absolute START uses the 48-bit start time *T* from the START_TIME registers. The
+difference *T* - *t_C* (with *t_C* the time base in cycle *C*) is taken modulo
+2^48 as a signed number. When it is below L_START (a time that has passed, is
+too near or lies across the wrap), the command is refused. Otherwise the
+selected channels are PRIMED and start in cycle *T*.
+
+The command is refused, and no channel starts, when any selected channel is
+busy (code ``START_BUSY``), when the absolute time is too near (code
+``START_TIME``) or when the readout clear mask names an input with a window
+scheduled or open (code ``START_RO_CLEAR``). A refused command is logged with
+the channel mask in the detail field.
+
+When a channel starts, it fetches from address 0 of its active bank and its
+run context is reset: amplitude 0, current frame 0, channel off, slew limiter
+level 0. The frames keep running unless the clear bit is set. With the clear
+bit set, the accumulator, frequency and phase offset of all four frames of
+every selected channel are zero in the start cycle, before the first
+instruction applies its parameters, so repeated runs are phase-repeatable and
+channels started together are coherent. The readout clear mask selects readout
+NCOs that are cleared in the same cycle.
+
+4.3 Timing of instructions
+--------------------------
+
+An instruction with duration *d* that starts in cycle *S* is followed by the
+next instruction in cycle *S* + *d*. One-cycle instructions can follow each
+other in every cycle. An RDO's duration is its window length. The next
+instruction after a SYNC or BAR starts at the time given in sections 4.4
+and 4.5.
+
+4.4 SYNC
+--------
+
+Each trigger line passes a two-flop synchronizer and a glitch filter of width
+*W* (1 to 255 cycles per trigger, a register value of 0 acts as 1). When
+``trig_i[n]`` is sampled high in cycles *t0* to *t1*, the synchronized level is
+high in cycles *t0* + 2 to *t1* + 2. The filter's output rises in cycle
+*E* = *t0* + 2 + *W* when the level has been high for *W* consecutive cycles,
+and falls after it has been low for *W* consecutive cycles. A change of level
+that does not last *W* cycles is rejected, counted in the trigger's glitch
+counter and logged (code ``TRIGGER_GLITCH``).
+
+A SYNC that starts in cycle *S* waits for a rising filter edge in a cycle
+*E* >= *S*. The next instruction starts in cycle *E* + L_SYNC, so every channel
+waiting on one trigger resumes in the same cycle. When no edge comes before
+cycle *S* + *timeout*, the channel halts in that cycle (code ``SYNC_TIMEOUT``).
+An edge in cycle *S* + *timeout* - 1 is still taken.
+
+4.5 BAR
+-------
+
+A BAR that starts in cycle *A* waits until every channel in its mask is waiting
+at a BAR with an identical mask. The barrier completes in the cycle *X* in which
+the last member arrives, and every member starts its next instruction in cycle
+*X* + L_BAR. A channel waiting at a BAR with a different, overlapping mask is
+not counted, because pairwise and then wider barriers are normal programs.
+Arrivals are cleared in the completion cycle.
+
+A waiting channel halts with code ``BAR_TIMEOUT`` in cycle *A* + *timeout* if
+the barrier has not completed by then. Completion in that same cycle wins, so a
+barrier releases all its members or none. A waiting channel halts with code
+``BAR_MEMBER_HALTED`` in the cycle after the first cycle in which a member of
+its mask is halted or stopped, including a member that halted or stopped before
+the BAR started.
+
+4.6 END and bank swap
+---------------------
+
+Each channel has two program banks, the active bank and the shadow bank. The
+host arms a swap through the channel command register. From the cycle the arm
+takes effect, host accesses to the shadow bank complete with SLVERR. The arm
+completes when every host write that already reached the bank has been written
+to the macro. The status register shows both the arm and its completion.
+
+An END that starts in cycle *S* takes a completed arm. The active bank toggles,
+the arm clears, fetch restarts at address 0 of the new active bank and the
+first new instruction starts in cycle *S* + *d* (the END duration). The channel
+state carries on during the END as during a WAIT. An END with no completed arm
+stops the channel as done in cycle *S*. A pending arm can be withdrawn by the
+disarm command as long as no END has taken it.
+
+4.7 Halts and stop
+------------------
+
+A halt ends the run in the cycle in which it occurs, and the output is exact
+zero from the samples of that cycle. The halt code and the address of the
+halting instruction are kept in the status register and logged. The halt
+causes are the illegal instructions of section 3.2 (at the instruction's start
+cycle), fetch past the last address of a bank (at the cycle in which
+instruction 1,024 would start, code ``FETCH_PAST_END``), an empty instruction
+queue when an instruction is due (code ``QUEUE_UNDERRUN``), and the SYNC and
+BAR cases of sections 4.4 and 4.5.
+
+The stop command stops a channel in cycle *C* + L_REG. A busy channel then
+drains and ends STOPPED. A channel that is not busy enters STOPPED at once.
+Stop holds no logic in reset, so the channel's registers and program banks
+accept host accesses in the next cycle.
+
+5 Conditions and the outcome register
+=====================================
+
+The measurement unit holds a 32-bit outcome register. Each bit has a value, a
+valid flag, an invalid flag, a pending flag and a window tag. Each issue engine
+announces an RDO one cycle before its start, so the bit's pending flag is seen
+by every channel's decision in the RDO's own start cycle. A result is usable
+exactly L_DELIVER cycles after the discriminator writes it, in every channel at
+once.
+
+A conditional instruction decides in its start cycle *S*. It uses bit *b* only
+if *b* is valid, not pending and not invalid in that cycle. Otherwise it takes
+bit *b* of the default register, sets the channel's late or invalid violation
+flag and logs ``COND_LATE`` or ``COND_INVALID``, and the schedule is unchanged.
+A bit that was never measured is late. A result whose window opened before the
+bit's latest RDO is dropped and logged (``STALE_RESULT``). When RDOs of several
+channels name the same result bit in one cycle, the lowest channel owns the
+bit and the others are rejected without writing it, so a decision never uses a
+bit whose window has not closed.
+
+Each frame has one feedback rule (enable, bit, polarity, phase step). The rule
+adds its step to the frame's phase offset when bit *b* is delivered valid with
+the selected value. When an STP and a rule update one frame in the same cycle,
+the STP is applied first and the rule's step is added to the result.
+
+6 Pulse datapath
+================
+
+The datapath of a channel handles four samples per cycle with a fixed depth in
+both modes. The stages below are defined bit-exactly. Sample *k* (0 to 3) of
+cycle *t* uses the channel's state in cycle *t*.
+
+6.1 NCO
+-------
+
+Each frame *f* holds a 32-bit accumulator ``acc``, a 32-bit phase increment
+``inc`` and a 32-bit phase offset ``off``. STF sets ``inc = F << 4``. STP sets
+``off = P << 16`` or adds ``P << 16`` modulo 2^32. STAP sets
+``off = P14 << 18``. Every frame advances in every cycle, whether used or not:
+
+.. code-block:: text
+
+    acc(t+1) = acc(t) + 4 * inc(t)           (mod 2^32)
+    phase(t, k) = acc(t) + k * inc(t) + off(t)  (mod 2^32)
+
+Here ``inc(t)`` and ``off(t)`` are the values after the instructions of cycle
+*t* have been applied, so a frequency change takes effect on sample 0 of its
+start cycle without a phase step. The accumulators, increments and offsets are
+zero after reset and after a START with the clear bit. The current frame's
+phases feed the sine and cosine stage.
+
+6.2 Sine and cosine
+-------------------
+
+``kq_sincos`` maps a 32-bit phase *p* to 18-bit sine and cosine values. The
+phase is split into a quadrant ``q = p[31:30]``, a table index
+``i = p[29:22]`` and a signed residual ``d = p[21:11] - 1024`` (range -1,024
+to 1,023). The table holds, for ``theta_i = (i + 0.5) * pi / 512`` and
+``K = 131071``:
+
+.. code-block:: text
+
+    S[i]  = round(K * sin(theta_i))
+    C[i]  = round(K * cos(theta_i))
+    SD[i] = round(2 * pi * K * sin(theta_i) / 128)
+    CD[i] = round(2 * pi * K * cos(theta_i) / 128)
+
+with round to nearest, ties away from zero. The first-quadrant values are
+
+.. code-block:: text
+
+    s = clamp(S[i] + rnd(CD[i] * d, 14), -131071, 131071)
+    c = clamp(C[i] - rnd(SD[i] * d, 14), -131071, 131071)
+
+and the quadrant gives the result:
+
+=====  ==========  ==========
+q      sin         cos
+=====  ==========  ==========
+0      s           c
+1      c           -s
+2      -s          -c
+3      -c          s
+=====  ==========  ==========
+
+The table is the only generated source of the design. Its generator is
+committed beside it.
+
+6.3 Envelope
+------------
+
+The envelope memory holds 16,384 signed 16-bit samples. Envelope IDs 1 to 63
+index a descriptor table, each entry holding a start address, a length from 1
+to 16,384 and a stretch *s* from 1 to 16. ID 0 is the flat envelope, which reads
+no memory and has the value *E* = 32768 (exactly one).
+
+A pulse instruction with silent clear restarts the envelope in its start cycle
+*S*. Output sample *n* of the envelope, counted from 0 at lane 0 of cycle *S*,
+is computed with ``idx = n / s`` and ``r = n mod s`` (integer division) as
+
+.. code-block:: text
+
+    a     = E[start + min(idx, length - 1)]
+    b     = E[start + min(idx + 1, length - 1)]
+    frac  = r * R(s)
+    e(n)  = a + rnd((b - a) * frac, 16)
+
+where ``R(s) = round(65536 / s)`` with ties rounded up:
+
+=====  ======  =====  ======  =====  ======  =====  ======
+s      R(s)    s      R(s)    s      R(s)    s      R(s)
+=====  ======  =====  ======  =====  ======  =====  ======
+1      65536   5      13107   9      7282    13     5041
+2      32768   6      10923   10     6554    14     4681
+3      21845   7      9362    11     5958    15     4369
+4      16384   8      8192    12     5461    16     4096
+=====  ======  =====  ======  =====  ======  =====  ======
+
+After the last sample the envelope holds ``E[start + length - 1]``. The result
+is signed 17-bit.
+
+6.4 Amplitude and mixing
+------------------------
+
+In RF mode each sample is scaled and mixed as follows, with *A* the channel's
+amplitude and sin and cos from section 6.2:
+
+.. code-block:: text
+
+    m = sat16(rnd(A * e, 15))
+    I = sat16(rnd(m * cos, 17))
+    Q = sat16(rnd(m * sin, 17))
+
+In DC mode the amplitude is a level target that passes a slew limiter with rate
+*r* per sample (the channel's slew register, 0 for no limit). With *y* the
+limited level at the end of the previous cycle, lane *k* takes
+
+.. code-block:: text
+
+    y_k = clamp(A, y - (k + 1) * r, y + (k + 1) * r)     (r > 0)
+    y_k = A                                               (r = 0)
+    I   = sat16(rnd(y_k * e, 15))
+    Q   = 0
+
+and *y* becomes ``y_3``. The level *y* is 0 while the channel is off and at the
+start of a run, so a DC pulse ramps up from zero. A channel that is off
+produces I = Q = 0 at this point in both modes.
+
+6.5 Output conditioning
+-----------------------
+
+The conditioning chain holds the quadrature-correction matrix with offsets,
+the 16-tap predistortion FIR and the two-pole bias-tee IIR, then the skew delay
+and the output saturation. The matrix, FIR and IIR occupy fixed pipeline stages
+(section 8.2). In this release they are not built, so their stages pass the
+samples unchanged.
+
+The skew delay *k_s* (0 to 255 samples) delays every sample of the channel,
+so output sample *n* is the conditioned sample *n* - *k_s*. Samples from
+before the first START after reset are zero.
+
+The saturation stage clamps each sample to 16 bits. Every sample whose value
+was outside that range increments the clip counter of its lane (I or Q). The
+counters are 32 bits wide and saturate.
+
+6.6 Exact zero
+--------------
+
+A mask travels with the samples through the pipeline. It is set for the
+samples of every cycle in which the channel is idle, done, halted, stopped, in
+reset, or has stopped issuing (section 4.1), and it forces exact zero on both
+lanes after the saturation stage. The filter states of the conditioning chain
+are cleared while the mask is set.
+
+7 Readout
+=========
+
+An RDO opens a window on its input from ADC cycle *S* + RO_DELAY for *window*
+cycles, where *S* is the RDO's start cycle and RO_DELAY is the input's delay
+register (at least MIN_RO_DELAY). The last ADC sample of the window is in cycle
+*W* = *S* + RO_DELAY + *window* - 1, and its result can steer an instruction
+that starts in cycle *W* + L_RESULT.
+
+One window per input can be scheduled or open at a time. An RDO for a busy
+input, or the loser of two RDOs for one input in one cycle (the lower channel
+wins), is rejected. Its result is written invalid and logged (``RDO_BUSY`` or
+``RDO_COLLISION``). The discrimination set of the RDO selects the rotation,
+threshold, input shift, weight base and, for charge sensing, the filter length,
+dwell and polarity.
+
+In reflectometry mode the input's own 32-bit NCO (two phases per cycle)
+downconverts each sample, which is weighted from the input's 4K-entry weight
+memory (samples past the table use its last entry) and integrated in saturating
+48-bit I and Q accumulators. The discriminator rotates the full-precision sums,
+rounds once and compares with the threshold, so its decision differs from an
+exact computation only within 1 LSB of the threshold.
+
+In charge-sensing mode a moving average of 2^k samples (k from 0 to 8) is
+compared with the threshold. The sum and its history are cleared at window
+open, and threshold and dwell are evaluated only once 2^k samples of the window
+have entered, so a window shorter than 2^k samples gives an invalid shot. A
+blip is seen when the filtered signal stays past the threshold for at least the
+dwell count of consecutive samples, and the outcome is 1 if a blip was seen.
+
+An ADC sample at full scale or with the out-of-range flag inside the window,
+accumulator saturation or a value outside the discriminator's range marks the
+shot invalid. A readout NCO clear from a START that takes effect while a window
+on that input is scheduled or open marks that shot invalid and is logged
+(``RO_CLEAR_IN_WINDOW``).
+
+The readout, the measurement unit and the statistics are not built in this
+release. Their registers are absent, a conditional instruction finds every bit
+late, and an RDO plays its pulse and writes no result.
+
+8 Timing
+========
+
+8.1 Constants
+-------------
+
+The fixed latencies of the block are listed below.
+
+==============  ======  ====================================================================
+Constant        Cycles  From, to
+==============  ======  ====================================================================
+L_OUT           19      instruction start cycle to its first sample at the DAC ports (skew 0)
+L_RESULT        10      last ADC sample of a window to the first start that can use its result
+L_DELIVER       2       discriminator write to the result being usable (part of L_RESULT)
+L_START         12      START accepted to the first start
+L_SYNC          4       rising filter edge to the next start
+L_BAR           4       last arrival to the next start
+L_SWAP          6       minimum END duration, covers the fetch restart
+L_REG           3       register write accepted to its effect
+L_DRAIN         84      last issue cycle to the final channel state
+MIN_RO_DELAY    4       smallest RO_DELAY value
+==============  ======  ====================================================================
+
+Feedback from the last ADC sample of a window to the first DAC sample of a
+conditional pulse takes L_RESULT + L_OUT = 29 cycles at skew 0. Skew adds its
+own delay to every sample of the channel, so the 32-cycle target holds for
+skews up to 12 samples.
+
+8.2 Pulse pipeline
+------------------
+
+The table below lists the register stages of the pulse path. Stage *n* holds
+values for the samples of start cycle *S* in cycle *S* + *n*.
+
+=====  ===========================================================================
+Stage  Register contents
+=====  ===========================================================================
+0      control word of the issue engine (parameters, on, envelope restart, mask)
+1      frame update, base phase ``acc + off``, envelope index and memory address
+2      four sample phases, envelope memory read
+3      sine table read, five-sample envelope window
+4      correction products, interpolation products
+5      sine and cosine, envelope samples, DC levels
+6      amplitude products
+7      scaled amplitude *m*, rounded and saturated
+8      mixing products
+9      rounded and saturated I and Q
+10     quadrature-correction products
+11     quadrature-correction sums and offsets
+12     FIR products
+13     FIR partial sums
+14     FIR sums
+15     IIR section outputs
+16     IIR merged sum
+17     skew ring read
+18     lane rotate, saturation, clip count, exact-zero mask
+19     DAC port registers
+=====  ===========================================================================
+
+8.3 Result pipeline
+-------------------
+
+The table below lists the planned stages of the result path from the cycle *W*
+of the last ADC sample of a window.
+
+=====  ===========================================================================
+Stage  Register contents
+=====  ===========================================================================
+1      ADC input register
+2      downconversion products
+3      weighted products
+4      integrator sums
+5      rotation partial products
+6      rotation sums, rounded
+7      threshold compare
+8      outcome register write
+9, 10  delivery delay (L_DELIVER)
+=====  ===========================================================================
+
+9 Memories
+==========
+
+9.1 Organization
+----------------
+
+The arrays that map to macros are listed below. The ``fakeram7_256x256``
+macros are single-port and the ``fakeregfile_64x64`` macros are 1R1W. Neither
+has a write mask.
+
+=================  ===========================================  ====================
+Array              Organization                                 Macros
+=================  ===========================================  ====================
+Program banks      2 per channel, 256 lines of 4 instructions   16 x 256x256
+Envelope memory    one copy per channel, line L in macro L%4    32 x 256x256
+Readout weights    4K x 16 per input                            2 x 256x256
+Skew rings         64 x 128 per channel                         16 x 64x64
+Capture FIFO       64 x 128                                     2 x 64x64
+=================  ===========================================  ====================
+
+Instruction *a* of a bank is held in line *a* / 4 at bits 64 (*a* mod 4) + 63
+to 64 (*a* mod 4). Envelope sample *x* is held in line *x* / 16 at bits
+16 (*x* mod 16) + 15 to 16 (*x* mod 16). Every channel reads its own copy of
+the envelope memory, so eight channels can each start a new envelope in every
+cycle. Host writes update all copies together.
+
+9.2 Host access rules
+---------------------
+
+The host reaches the memories through the AXI4 slave. The macros have no write
+mask, so a host write of less than a line is a read-modify-write, and beats
+that fill a whole line are combined into one write.
+
+The rules below decide whether a host access reaches a memory. Any other
+access completes with SLVERR and is logged (``MEM_LOCKED``). Every rule acts
+at the macro port: from the cycle a lock is taken no new host operation reaches
+the macro, and a read-modify-write already under way completes within the
+time that L_SWAP, L_START and MIN_RO_DELAY allow for.
+
+=======================  ======================================================
+Memory                   Host access allowed
+=======================  ======================================================
+shadow program bank      while no swap is armed for the channel
+active program bank      while the channel is not busy
+envelope memory          while no channel is busy
+descriptor table         while no channel is busy
+weight memory            while its input is in host-update mode (writes)
+=======================  ======================================================
+
+9.3 Locked settings
+-------------------
+
+Settings that shape timing or a window are locked while in use. A write to a
+locked setting completes with SLVERR, changes nothing and is logged
+(``REG_LOCKED``). The locks are listed below.
+
+=======================================  =========================================
+Setting                                  Locked while
+=======================================  =========================================
+skew, RF/DC mode, slew rate              the channel is busy
+active bank select                       the channel is busy or a swap is armed
+envelope count                           any channel is busy
+trigger filter width                     a channel waits in SYNC on the trigger
+RO_DELAY, input mode, readout NCO
+frequency, discrimination sets           the input has a window scheduled or open
+=======================================  =========================================
+
+Coefficients of the matrix, offsets, FIR and IIR can be written at any time and
+take effect at once.
+
+10 Errors
+=========
+
+10.1 Responses
+--------------
+
+Every abnormal event ends in a defined output and a log entry, as listed
+below.
+
+==============================================  ============================================
+Event                                           Response
+==============================================  ============================================
+illegal instruction, short END                  halt at the instruction's start, zero output
+fetch past the end of a bank, queue underrun    halt, zero output
+SYNC or BAR timeout, halted barrier member      halt, zero output
+result late or invalid at a conditional start   default bit used, violation flag set
+stale result, rejected RDO                      result dropped or written invalid
+trigger glitch shorter than the filter          ignored and counted
+ADC saturation, out-of-range flag, overflow     shot invalid
+DAC clipping                                    saturated sample, clip counter
+locked access, write to a locked setting        SLVERR
+unmapped access                                 DECERR, not logged
+START refused                                   no channel starts
+capture overflow, capture write error           records dropped, or capture stopped
+==============================================  ============================================
+
+10.2 Codes
+----------
+
+The error codes are listed below. Halt codes use the same values.
+
+=======  =====================  ==============================================
+Code     Name                   Detail field
+=======  =====================  ==============================================
+0x01     ILLEGAL_OPCODE         instruction address
+0x02     ILLEGAL_FIELD          instruction address
+0x03     ZERO_DURATION          instruction address
+0x04     ENV_RANGE              instruction address
+0x05     SHORT_END              instruction address
+0x06     FETCH_PAST_END         1024
+0x07     QUEUE_UNDERRUN         instruction address
+0x08     SYNC_TIMEOUT           instruction address
+0x09     BAR_TIMEOUT            instruction address
+0x0a     BAR_MEMBER_HALTED      instruction address
+0x10     COND_LATE              bit number and instruction address (10.3)
+0x11     COND_INVALID           as COND_LATE
+0x12     STALE_RESULT           bit number
+0x13     RDO_BUSY               bit number
+0x14     RDO_COLLISION          bit number
+0x15     RDO_UPDATE_MODE        bit number
+0x16     RO_CLEAR_IN_WINDOW     input
+0x18     TRIGGER_GLITCH         trigger number
+0x20     START_TIME             channel mask
+0x21     START_BUSY             channel mask
+0x22     START_RO_CLEAR         channel mask
+0x28     REG_LOCKED             register address
+0x29     REG_VALUE              register address
+0x2a     MEM_LOCKED             byte address bits 19:4
+0x2b     MEM_BURST              byte address bits 19:4
+0x2c     SOFT_RESET             byte address bits 19:4
+0x30     CAPTURE_OVERFLOW       none
+0x31     CAPTURE_WRITE          none
+=======  =====================  ==============================================
+
+10.3 Log record
+---------------
+
+Each record holds the time, source, code and a 16-bit detail. The time is the
+time base in the cycle of the event: the halt cycle for a halt, the cycle
+*C* + L_REG for a refused START, and the cycle in which a host access was
+decided for a host error. For COND_LATE and COND_INVALID the detail holds the
+bit number in bits 4:0 and the instruction address in bits 14:5.
+
+The sources are numbered as follows: channels 0 to 7 are sources 0 to 7, the
+time base and START logic is 8, the triggers 9, the register port 10, the
+memory port 11, readout inputs 0 and 1 are 12 and 13, the measurement unit 14
+and capture 15.
+
+Each source holds one pending record. A round-robin arbiter moves pending
+records into a 16-entry log FIFO. An event that finds its source's slot still
+occupied increments the drop counter instead. A sticky flag per source records
+that the source reported any event, so no event is lost without trace.
+
+11 Reset
+========
+
+``rst_n`` is synchronous and active low. It resets every control register, the
+time base, every channel to IDLE, the frames to zero, the error log and the
+registers to their reset values. Memory contents are not reset. No port
+accepts a transfer while ``rst_n`` is low, and every ready and valid output is
+low during reset.
+
+The soft resets are commands. Channel stop (section 4.7) holds nothing in reset.
+Readout reset and capture reset are described with their units. A transfer that
+reaches a target still held in a soft reset completes at once with SLVERR and is
+logged (``SOFT_RESET``), so no soft reset ever withholds a ready signal.
