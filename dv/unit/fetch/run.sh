@@ -1,0 +1,39 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : build the fetch and decode testbench and run its seeds
+# =============================================================================
+# Usage: dv/unit/fetch/run.sh SEED...  (from the repository root)
+# Exit status 3 means the bench did not build.
+
+set -uo pipefail
+
+bench=kq_fetch_tb
+build=${FETCH_BUILD_DIR:-build/unit/fetch}
+
+# Build
+# UNUSEDPARAM is waived because the package holds constants of units outside this bench.
+mkdir -p "$build"
+if ! verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM \
+  --x-initial unique --x-assign unique -j 2 \
+  --Mdir "$build" --top-module "$bench" \
+  -f dv/unit/fetch/kq_fetch_tb.f "dv/unit/fetch/$bench.sv" \
+  >"$build/build.log" 2>&1; then
+  cat "$build/build.log"
+  echo "FAIL $bench: build"
+  exit 3
+fi
+
+# Seeds
+failed=0
+for seed in "$@"; do
+  echo "seed $seed"
+  if ! "$build/V$bench" +verilator+rand+reset+2 "+verilator+seed+$seed"; then
+    failed=$((failed + 1))
+  fi
+done
+
+if [ $# -eq 0 ] || [ $failed -ne 0 ]; then
+  echo "FAIL $bench: $failed of $# seeds failed"
+  exit 1
+fi
+echo "PASS $bench: $# seeds"
