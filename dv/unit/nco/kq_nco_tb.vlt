@@ -1,0 +1,5 @@
+`verilator_config
+// The NCO reads only the frame fields of the control word.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/kq_ctrl_if.sv"
+// The package holds constants for every unit.
+lint_off -rule UNUSEDPARAM -file "*rtl/common/kq_pkg.sv"
