@@ -1,0 +1,101 @@
+// =============================================================================
+// kq_errlog_chk.sv : bound assertions for kq_errlog
+// =============================================================================
+
+module kq_errlog_chk
+  import kq_pkg::*;
+(
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [NumErrSources-1:0] event_valid,
+    input logic [NumErrSources-1:0] occupied,
+    input logic [NumErrSources-1:0] take,
+    input logic [NumErrSources-1:0] drop,
+    input logic [NumErrSources-1:0] grant,
+    input logic [NumErrSources-1:0] drop_last,
+    input logic                     log_push,
+    input logic                     log_full,
+    input logic                     log_pop,
+    input logic                     log_empty,
+    input logic                     drops_clear,
+    input logic [ RegDataWidth-1:0] drops
+);
+
+  localparam logic [RegDataWidth-1:0] DropsMax = '1;
+  localparam int DropsAddWidth = $clog2(NumErrSources + 1);
+
+  logic [DropsAddWidth-1:0] drop_count;
+  logic [   RegDataWidth:0] drops_sum;
+  logic [ RegDataWidth-1:0] drops_next;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ===========================================================================
+  // Log FIFO
+  // ===========================================================================
+
+  a_push_full :
+  assert property (log_push |-> !log_full)
+  else $error("kq_errlog_chk: log pushed while full");
+
+  a_pop_empty :
+  assert property (log_pop |-> !log_empty)
+  else $error("kq_errlog_chk: log popped while empty");
+
+  // ===========================================================================
+  // Slots and arbiter
+  // ===========================================================================
+
+  a_grant_onehot :
+  assert property ($onehot0(grant))
+  else $error("kq_errlog_chk: several slots granted");
+
+  a_grant_occupied :
+  assert property ((grant & ~occupied) == '0)
+  else $error("kq_errlog_chk: empty slot granted");
+
+  a_grant_when_pending :
+  assert property (occupied != '0 && !log_full |-> grant != '0)
+  else $error("kq_errlog_chk: pending slot not drained");
+
+  a_event_accounted :
+  assert property ((event_valid & ~(take ^ drop)) == '0)
+  else $error("kq_errlog_chk: event neither slotted nor dropped");
+
+  a_drop_registered :
+  assert property (1'b1 |=> drop_last == $past(drop))
+  else $error("kq_errlog_chk: drop not passed to the counter");
+
+  // ===========================================================================
+  // Drop counter
+  // ===========================================================================
+
+  assign drop_count = DropsAddWidth'($countones(drop_last));
+  assign drops_sum  = (drops_clear ? '0 : {1'b0, drops}) + (RegDataWidth + 1)'(drop_count);
+  assign drops_next = drops_sum[RegDataWidth] ? DropsMax : drops_sum[RegDataWidth-1:0];
+
+  a_drops_counted :
+  assert property (1'b1 |=> drops == $past(drops_next))
+  else $error("kq_errlog_chk: drop counter %0d, expected %0d", drops, $past(drops_next));
+
+endmodule
+
+bind kq_errlog kq_errlog_chk u_kq_errlog_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .event_valid(event_valid),
+    .occupied   (occupied),
+    .take       (take),
+    .drop       (drop),
+    .grant      (grant),
+    .drop_last  (drop_last),
+    .log_push   (log_push),
+    .log_full   (log_full),
+    .log_pop    (log_pop),
+    .log_empty  (log_empty),
+    .drops_clear(drops_clear),
+    .drops      (drops)
+);

@@ -1,0 +1,419 @@
+// =============================================================================
+// kq_errlog_tb.sv : slot, drop, drain order and register test of kq_errlog
+// =============================================================================
+
+module kq_errlog_tb;
+  import kq_pkg::*;
+
+  localparam int Cycles = 200000;
+  localparam int WatchdogCycles = Cycles + 100;
+  localparam int ResetCycles = 4;
+  localparam int ResetPerMillion = 20;
+  localparam int PhaseCycles = 1024;
+  localparam int LogDepth = 16;
+  localparam int IrqCauses = 6;
+  localparam int MinCover = 50;
+  localparam int Words = 8;
+
+  localparam logic [15:0] Window = RegErrlogBase;
+  localparam logic [RegDataWidth-1:0] DropsMax = '1;
+
+  typedef struct {
+    time_t                     stamp;
+    int                        source;
+    err_code_e                 code;
+    logic [ErrDetailWidth-1:0] detail;
+  } record_t;
+
+  logic                           clk;
+  logic                           rst_n;
+  int                             cycle;
+  int                             errors;
+
+  time_t                          now;
+  logic                           irq_o;
+  logic      [ NumErrSources-1:0] event_valid;
+  err_code_e                      event_code  [NumErrSources];
+  logic      [ErrDetailWidth-1:0] event_detail[NumErrSources];
+
+  kq_err_if sources[NumErrSources] ();
+  kq_reg_if regs ();
+  kq_run_if run ();
+
+  kq_errlog u_dut (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .now    (now),
+      .sources(sources),
+      .regs   (regs),
+      .run    (run),
+      .irq_o  (irq_o)
+  );
+
+  for (genvar s = 0; s < NumErrSources; s++) begin : g_source
+    assign sources[s].valid  = event_valid[s];
+    assign sources[s].code   = event_code[s];
+    assign sources[s].detail = event_detail[s];
+  end
+
+  // ===========================================================================
+  // Clock and watchdog
+  // ===========================================================================
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("FAIL kq_errlog_tb: watchdog expired at cycle %0d", cycle);
+      $fatal(1);
+    end
+  end
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+
+  bit                          occupied        [NumErrSources];
+  record_t                     slot            [NumErrSources];
+  record_t                     log_queue       [            $];
+  int                          last_grant;
+  logic    [ RegDataWidth-1:0] drops;
+  int                          drop_last;
+  logic    [NumErrSources-1:0] sticky;
+  logic                        halted_cause;
+  logic                        done_cause;
+  logic    [    IrqCauses-1:0] irq_enable;
+  logic    [  NumChannels-1:0] halted_last;
+  logic    [  NumChannels-1:0] done_last;
+
+  logic                        expect_irq;
+  logic                        expect_ack;
+  logic    [ RegDataWidth-1:0] expect_rdata;
+  bit                          checking;
+
+  int                          event_percent   [NumErrSources];
+  int                          pop_percent;
+  int                          request_percent;
+  int                          drop_cover;
+  int                          full_cover;
+  int                          both_cover;
+  int                          pop_cover;
+  int                          contend_cover;
+  int                          irq_cover;
+  int                          refill_cover;
+
+  task automatic reset_model();
+    for (int s = 0; s < NumErrSources; s++) begin
+      occupied[s] = 1'b0;
+    end
+    log_queue.delete();
+    last_grant   = NumErrSources - 1;
+    drops        = '0;
+    drop_last    = 0;
+    sticky       = '0;
+    halted_cause = 1'b0;
+    done_cause   = 1'b0;
+    irq_enable   = '0;
+    halted_last  = '0;
+    done_last    = '0;
+    expect_irq   = 1'b0;
+    expect_ack   = 1'b0;
+    expect_rdata = '0;
+  endtask
+
+  function automatic logic [RegDataWidth-1:0] info_word(record_t entry);
+    logic [RegDataWidth-1:0] word;
+    word        = '0;
+    word[31]    = 1'b1;
+    word[27:24] = 4'(entry.source);
+    word[23:16] = entry.code;
+    word[15:0]  = entry.detail;
+    return word;
+  endfunction
+
+  task automatic check_outputs();
+    if (irq_o !== expect_irq) begin
+      $display("FAIL cycle %0d: irq_o %b, expected %b", cycle, irq_o, expect_irq);
+      errors++;
+    end
+    if (regs.ack !== expect_ack || (expect_ack && (regs.rdata !== expect_rdata ||
+        regs.error !== 1'b0))) begin
+      $display("FAIL cycle %0d: ack %b error %b rdata %h, expected ack %b rdata %h", cycle,
+               regs.ack, regs.error, regs.rdata, expect_ack, expect_rdata);
+      errors++;
+    end
+  endtask
+
+  // ===========================================================================
+  // Stimulus and model step
+  // ===========================================================================
+
+  initial begin
+    int                          storm;
+    logic                        full;
+    logic                        empty;
+    logic                        pop;
+    logic    [NumErrSources-1:0] pending;
+    int                          grant;
+    int                          word;
+    logic    [              7:0] offset;
+    int                          drop_count;
+    logic    [    IrqCauses-1:0] irq_status;
+    logic                        clear_halted;
+    logic                        clear_done;
+    logic                        drops_clear;
+    logic    [   RegDataWidth:0] drops_sum;
+    logic    [    IrqCauses-1:0] enable_before;
+    logic    [NumErrSources-1:0] sticky_clear;
+    record_t                     head;
+    record_t                     entry;
+
+    checking        = 1'b0;
+    pop_percent     = 50;
+    request_percent = 50;
+    drop_cover      = 0;
+    full_cover      = 0;
+    both_cover      = 0;
+    pop_cover       = 0;
+    contend_cover   = 0;
+    irq_cover       = 0;
+    refill_cover    = 0;
+    event_valid     = '0;
+    now             = '0;
+    run.busy        = '0;
+    run.halted      = '0;
+    run.done        = '0;
+    run.stopped     = '0;
+    regs.valid      = 1'b0;
+    regs.write      = 1'b0;
+    regs.addr       = '0;
+    regs.wdata      = '0;
+    regs.wstrb      = '1;
+    for (int s = 0; s < NumErrSources; s++) begin
+      event_percent[s] = 10;
+      event_code[s]    = ERR_NONE;
+      event_detail[s]  = '0;
+    end
+    reset_model();
+
+    forever begin
+      @(negedge clk);
+      if (checking) begin
+        check_outputs();
+      end
+
+      // Reset, with the time base restarted anywhere, near the wrap included
+      rst_n = !(cycle < ResetCycles || $urandom_range(999999) < ResetPerMillion);
+      if (!rst_n) begin
+        now = time_t'({$urandom, $urandom} >> 16);
+        if ($urandom_range(1) != 0) begin
+          now = time_t'('1) - time_t'($urandom_range(5000));
+        end
+      end else begin
+        now = now + 1'b1;
+      end
+
+      // Phase rates
+      if (cycle % PhaseCycles == 0) begin
+        pop_percent     = $urandom_range(0, 100);
+        request_percent = $urandom_range(10, 100);
+        storm           = $urandom_range(2);
+        for (int s = 0; s < NumErrSources; s++) begin
+          event_percent[s] = $urandom_range(0, 2);
+          if (storm == 2 && $urandom_range(3) == 0) begin
+            event_percent[s] = $urandom_range(0, 60);
+          end
+        end
+        if (storm == 1) begin
+          event_percent[$urandom_range(NumErrSources-1)] = $urandom_range(10, 40);
+        end
+      end
+
+      // Events
+      for (int s = 0; s < NumErrSources; s++) begin
+        event_valid[s]  = rst_n && ($urandom_range(99) < event_percent[s]);
+        event_code[s]   = err_code_e'($urandom_range(255));
+        event_detail[s] = ErrDetailWidth'($urandom);
+      end
+
+      // Channel states
+      if ($urandom_range(99) < 2) begin
+        run.halted = run.halted ^ NumChannels'(1 << $urandom_range(NumChannels - 1));
+      end
+      if ($urandom_range(99) < 2) begin
+        run.done = run.done ^ NumChannels'(1 << $urandom_range(NumChannels - 1));
+      end
+
+      // Register request, mostly log reads
+      regs.valid = rst_n && ($urandom_range(99) < request_percent);
+      word       = $urandom_range(0, Words + 1);
+      if ($urandom_range(99) < pop_percent) begin
+        word = int'(RegLogInfo[7:2]);
+      end
+      regs.write = 1'($urandom_range(3) == 0);
+      if (word > Words - 1) begin
+        regs.addr = Window | 16'(4 * $urandom_range(Words, 63));
+      end else begin
+        regs.addr = Window | 16'(4 * word) | 16'($urandom_range(3));
+      end
+      regs.wdata = $urandom;
+
+      if (!rst_n) begin
+        reset_model();
+        checking = 1'b1;
+        continue;
+      end
+
+      // Arbiter
+      full  = log_queue.size() == LogDepth;
+      empty = log_queue.size() == 0;
+      for (int s = 0; s < NumErrSources; s++) begin
+        pending[s] = occupied[s];
+      end
+      grant = -1;
+      if (!full) begin
+        for (int step = 1; step <= NumErrSources; step++) begin
+          if (grant < 0 && pending[(last_grant+step)%NumErrSources]) begin
+            grant = (last_grant + step) % NumErrSources;
+          end
+        end
+      end
+      if ($countones(pending) > 1) begin
+        contend_cover++;
+      end
+      if (full) begin
+        full_cover++;
+      end
+
+      // Register response
+      expect_ack    = 1'b0;
+      expect_rdata  = '0;
+      pop           = 1'b0;
+      drops_clear   = 1'b0;
+      sticky_clear  = '0;
+      clear_halted  = 1'b0;
+      clear_done    = 1'b0;
+      irq_status    = {3'b000, done_cause, halted_cause, !empty};
+      enable_before = irq_enable;
+      if (!empty) begin
+        head = log_queue[0];
+      end
+      if (regs.valid) begin
+        offset = {regs.addr[7:2], 2'b00};
+        expect_ack = offset inside {RegLogStatus, RegLogTimeLo, RegLogTimeHi, RegLogInfo,
+                                    RegLogDrops, RegLogSticky, RegIrqStatus, RegIrqEnable};
+        if (!regs.write) begin
+          case (offset)
+            RegLogStatus: expect_rdata = RegDataWidth'(log_queue.size());
+            RegLogTimeLo: expect_rdata = empty ? '0 : head.stamp[31:0];
+            RegLogTimeHi: expect_rdata = empty ? '0 : RegDataWidth'(head.stamp[47:32]);
+            RegLogInfo: begin
+              expect_rdata = empty ? '0 : info_word(head);
+              pop          = !empty;
+            end
+            RegLogDrops:  expect_rdata = drops;
+            RegLogSticky: expect_rdata = RegDataWidth'(sticky);
+            RegIrqStatus: expect_rdata = RegDataWidth'(irq_status);
+            RegIrqEnable: expect_rdata = RegDataWidth'(irq_enable);
+            default:      expect_rdata = '0;
+          endcase
+        end else begin
+          case (offset)
+            RegLogDrops:  drops_clear = 1'b1;
+            RegLogSticky: sticky_clear = regs.wdata[NumErrSources-1:0];
+            RegIrqStatus: begin
+              clear_halted = regs.wdata[1];
+              clear_done   = regs.wdata[2];
+            end
+            RegIrqEnable: irq_enable = regs.wdata[IrqCauses-1:0];
+            default:      ;
+          endcase
+        end
+      end
+
+      // Log FIFO
+      if (pop) begin
+        void'(log_queue.pop_front());
+        pop_cover++;
+      end
+      if (grant >= 0) begin
+        if (event_valid[grant]) begin
+          refill_cover++;
+        end
+        log_queue.push_back(slot[grant]);
+        occupied[grant] = 1'b0;
+        last_grant      = grant;
+        if (pop) begin
+          both_cover++;
+        end
+      end
+
+      // Slots and drops
+      drop_count = 0;
+      for (int s = 0; s < NumErrSources; s++) begin
+        if (event_valid[s]) begin
+          if (occupied[s]) begin
+            drop_count++;
+          end else begin
+            entry.stamp  = now - 1'b1;
+            entry.source = s;
+            entry.code   = event_code[s];
+            entry.detail = event_detail[s];
+            slot[s]      = entry;
+            occupied[s]  = 1'b1;
+          end
+        end
+      end
+      drop_cover += drop_count;
+      drops_sum    = (drops_clear ? '0 : {1'b0, drops}) + (RegDataWidth + 1)'(drop_last);
+      drops        = drops_sum[RegDataWidth] ? DropsMax : drops_sum[RegDataWidth-1:0];
+      drop_last    = drop_count;
+      sticky       = (sticky & ~sticky_clear) | event_valid;
+
+      // Interrupt
+      expect_irq   = |(irq_status & enable_before);
+      halted_cause = (halted_cause && !clear_halted) || |(run.halted & ~halted_last);
+      done_cause   = (done_cause && !clear_done) || |(run.done & ~done_last);
+      if (|(run.halted & ~halted_last) || |(run.done & ~done_last)) begin
+        irq_cover++;
+      end
+      halted_last = run.halted;
+      done_last   = run.done;
+    end
+  end
+
+  // ===========================================================================
+  // Result
+  // ===========================================================================
+
+  initial begin
+    cycle  = 0;
+    errors = 0;
+    rst_n  = 1'b0;
+
+    wait (cycle == Cycles + 2);
+
+    $display("drops %0d, full cycles %0d, pops %0d, pop with push %0d, contention %0d", drop_cover,
+             full_cover, pop_cover, both_cover, contend_cover);
+    $display("slot refilled while draining %0d, interrupt causes %0d", refill_cover, irq_cover);
+    if (drop_cover < MinCover || full_cover < MinCover || pop_cover < MinCover ||
+        both_cover < MinCover || contend_cover < MinCover || irq_cover < MinCover ||
+        refill_cover < MinCover) begin
+      $display("FAIL kq_errlog_tb: coverage below %0d", MinCover);
+      errors++;
+    end
+
+    if (errors == 0) begin
+      $display("PASS kq_errlog_tb (%0d cycles)", cycle);
+      $finish;
+    end else begin
+      $display("FAIL kq_errlog_tb: %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,288 @@
+// =============================================================================
+// kq_timebase.sv : global time base and START control
+// =============================================================================
+
+module kq_timebase
+  import kq_pkg::*;
+(
+    input  logic                                clk,
+    input  logic                                rst_n,
+           kq_reg_if.slave                      regs,
+           kq_start_if.timebase                 starts        [NumChannels],
+           kq_run_if.timebase                   run,
+           kq_err_if.source                     err,
+    // Readout windows scheduled or open, low while no readout is built
+    input  logic                [NumInputs-1:0] ro_window = '0,
+    output time_t                               now
+);
+
+  typedef logic [NumChannels-1:0] channel_mask_t;
+
+  localparam logic [5:0] WordTimeLo = RegTimeLo[7:2];
+  localparam logic [5:0] WordTimeHi = RegTimeHi[7:2];
+  localparam logic [5:0] WordStartTimeLo = RegStartTimeLo[7:2];
+  localparam logic [5:0] WordStartTimeHi = RegStartTimeHi[7:2];
+  localparam logic [5:0] WordStartCmd = RegStartCmd[7:2];
+  localparam logic [5:0] WordSummary = RegChanSummary[7:2];
+
+  // Go is registered, so its compare runs in S0-2. For an immediate START that
+  // is L_START-3 cycles after the request cycle C+1.
+  localparam time_t ImmediateGoOffset = time_t'(LStart) - time_t'(3);
+  localparam time_t AbsoluteGoOffset = time_t'(2);
+  localparam int TimeHiWidth = TimeWidth - RegDataWidth;
+
+  // ===========================================================================
+  // Time base
+  // ===========================================================================
+
+  time_t last_time;
+
+  // last_time trails now by one cycle and holds t_C during a request.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now       <= '0;
+      last_time <= '0;
+    end else begin
+      now       <= now + 1'b1;
+      last_time <= now;
+    end
+  end
+
+  // ===========================================================================
+  // Channel states
+  // ===========================================================================
+
+  channel_mask_t busy;
+  channel_mask_t halted;
+  channel_mask_t done;
+  channel_mask_t stopped;
+  channel_mask_t primed;
+
+  channel_mask_t prime;
+  channel_mask_t go;
+  channel_mask_t frames_clear;
+
+  for (genvar c = 0; c < NumChannels; c++) begin : g_channel
+    assign busy[c]                = starts[c].state inside {CH_PRIMED, CH_RUNNING, CH_DRAINING};
+    assign halted[c]              = starts[c].state == CH_HALTED;
+    assign done[c]                = starts[c].state == CH_DONE;
+    assign stopped[c]             = starts[c].state == CH_STOPPED;
+    assign primed[c]              = starts[c].state == CH_PRIMED;
+
+    assign starts[c].prime        = prime[c];
+    assign starts[c].go           = go[c];
+    assign starts[c].frames_clear = frames_clear[c];
+  end
+
+  assign run.busy    = busy;
+  assign run.halted  = halted;
+  assign run.done    = done;
+  assign run.stopped = stopped;
+
+  // ===========================================================================
+  // Register bus
+  // ===========================================================================
+
+  logic  [             5:0] word;
+  logic                     read_request;
+  logic                     write_request;
+  logic                     start_request;
+  logic                     decoded;
+  logic  [RegDataWidth-1:0] read_value;
+  logic  [ TimeHiWidth-1:0] time_hi;
+  time_t                    start_time;
+
+  assign word          = regs.addr[7:2];
+  assign read_request  = regs.valid && !regs.write;
+  assign write_request = regs.valid && regs.write;
+  assign start_request = write_request && word == WordStartCmd;
+
+  always_comb begin
+    decoded    = 1'b1;
+    read_value = '0;
+    case (word)
+      WordTimeLo:      read_value = now[RegDataWidth-1:0];
+      WordTimeHi:      read_value = RegDataWidth'(time_hi);
+      WordStartTimeLo: read_value = start_time[RegDataWidth-1:0];
+      WordStartTimeHi: read_value = RegDataWidth'(start_time[TimeWidth-1:RegDataWidth]);
+      WordStartCmd:    read_value = '0;
+      WordSummary:     read_value = {stopped, done, halted, busy};
+      default:         decoded = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      regs.ack   <= 1'b0;
+      regs.rdata <= '0;
+      time_hi    <= '0;
+      start_time <= '0;
+    end else begin
+      regs.ack   <= regs.valid && decoded;
+      regs.rdata <= read_request ? read_value : '0;
+
+      if (read_request && word == WordTimeLo) begin
+        time_hi <= now[TimeWidth-1:RegDataWidth];
+      end
+      if (write_request && word == WordStartTimeLo) begin
+        start_time[RegDataWidth-1:0] <= regs.wdata;
+      end
+      if (write_request && word == WordStartTimeHi) begin
+        start_time[TimeWidth-1:RegDataWidth] <= regs.wdata[TimeHiWidth-1:0];
+      end
+    end
+  end
+
+  assign regs.error      = 1'b0;
+  assign regs.error_code = ERR_NONE;
+
+  // ===========================================================================
+  // START capture, cycle C+1
+  // ===========================================================================
+
+  logic          command_valid;
+  channel_mask_t command_mask;
+  channel_mask_t command_busy;
+  logic          command_absolute;
+  logic          command_clear;
+  logic          command_ro_conflict;
+  time_t         command_lead;
+  time_t         command_go_time;
+  channel_mask_t request_mask;
+
+  assign request_mask = regs.wdata[StartChanMaskLsb+:NumChannels];
+
+  // A prime still in flight counts as busy because the channel state follows
+  // one cycle later.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      command_valid       <= 1'b0;
+      command_mask        <= '0;
+      command_busy        <= '0;
+      command_absolute    <= 1'b0;
+      command_clear       <= 1'b0;
+      command_ro_conflict <= 1'b0;
+    end else begin
+      command_valid <= start_request;
+      if (start_request) begin
+        command_mask        <= request_mask;
+        command_busy        <= request_mask & (busy | prime);
+        command_absolute    <= regs.wdata[StartAbsoluteBit];
+        command_clear       <= regs.wdata[StartClearBit];
+        command_ro_conflict <= |(regs.wdata[StartRoClearLsb+:NumInputs] & ro_window);
+      end
+    end
+  end
+
+  // Lead and go time, compared in C+2
+  always_ff @(posedge clk) begin
+    if (start_request) begin
+      command_lead <= start_time - last_time;
+      if (regs.wdata[StartAbsoluteBit]) begin
+        command_go_time <= start_time - AbsoluteGoOffset;
+      end else begin
+        command_go_time <= now + ImmediateGoOffset;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // START decision, cycle C+2
+  // ===========================================================================
+
+  logic      too_near;
+  logic      accept;
+  logic      refuse;
+  err_code_e refuse_code;
+
+  assign too_near = command_absolute && ($signed(command_lead) < $signed(time_t'(LStart)));
+
+  always_comb begin
+    refuse_code = ERR_NONE;
+    if (|command_busy) begin
+      refuse_code = ERR_START_BUSY;
+    end else if (too_near) begin
+      refuse_code = ERR_START_TIME;
+    end else if (command_ro_conflict) begin
+      refuse_code = ERR_START_RO_CLEAR;
+    end
+  end
+
+  assign accept = command_valid && refuse_code == ERR_NONE;
+  assign refuse = command_valid && refuse_code != ERR_NONE;
+
+  // ===========================================================================
+  // Prime and refusal, cycle C+3
+  // ===========================================================================
+
+  logic          refused;
+  err_code_e     refused_code;
+  channel_mask_t refused_mask;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prime        <= '0;
+      refused      <= 1'b0;
+      refused_code <= ERR_NONE;
+      refused_mask <= '0;
+      err.valid    <= 1'b0;
+      err.code     <= ERR_NONE;
+      err.detail   <= '0;
+    end else begin
+      prime        <= accept ? command_mask : '0;
+      refused      <= refuse;
+      refused_code <= refuse_code;
+      refused_mask <= command_mask;
+      err.valid    <= refused;
+      err.code     <= refused_code;
+      err.detail   <= ErrDetailWidth'(refused_mask);
+    end
+  end
+
+  // ===========================================================================
+  // Go, cycle S0-1
+  // ===========================================================================
+
+  channel_mask_t pending;
+  channel_mask_t pending_clear;
+  channel_mask_t go_match;
+  channel_mask_t go_due;
+  time_t         go_time       [NumChannels];
+
+  // Go also requires PRIMED. A stop before the start cycle then cancels it, and
+  // a stale entry never reaches a later run.
+  assign go_due = pending & primed & go_match;
+
+  for (genvar c = 0; c < NumChannels; c++) begin : g_go_match
+    assign go_match[c] = now == go_time[c];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending       <= '0;
+      pending_clear <= '0;
+      go            <= '0;
+      frames_clear  <= '0;
+    end else begin
+      go           <= go_due;
+      frames_clear <= go_due & pending_clear;
+      for (int c = 0; c < NumChannels; c++) begin
+        if (accept && command_mask[c]) begin
+          pending[c]       <= 1'b1;
+          pending_clear[c] <= command_clear;
+        end else if (go_due[c]) begin
+          pending[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NumChannels; c++) begin
+      if (accept && command_mask[c]) begin
+        go_time[c] <= command_go_time;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,223 @@
+// =============================================================================
+// kq_trigger.sv : trigger synchronizers, glitch filters and registers
+// =============================================================================
+
+module kq_trigger
+  import kq_pkg::*;
+(
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic              [NumTriggers-1:0] trig_i,
+          kq_reg_if.slave                      regs,
+          kq_trig_if.trigger                   trigs [NumChannels],
+          kq_err_if.source                     err
+);
+
+  typedef logic [NumTriggers-1:0] trigger_mask_t;
+
+  localparam int WidthBits = 8;
+  localparam int GlitchBits = RegDataWidth;
+
+  localparam logic [5:0] WordWidth = RegTrigWidth[7:2];
+  localparam logic [5:0] WordGlitch = RegTrigGlitch[7:2];
+  localparam logic [5:0] WordLevel = RegTrigLevel[7:2];
+
+  // ===========================================================================
+  // Synchronizer
+  // ===========================================================================
+
+  trigger_mask_t level;
+
+  kq_sync2 #(
+      .Width(NumTriggers)
+  ) u_sync (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .async_i(trig_i),
+      .sync_o (level)
+  );
+
+  // ===========================================================================
+  // Channel fan-out
+  // ===========================================================================
+
+  trigger_mask_t edge_seen;
+  trigger_mask_t waiting;
+  trigger_mask_t channel_waiting[NumChannels];
+
+  for (genvar c = 0; c < NumChannels; c++) begin : g_channel
+    assign trigs[c].edge_seen = edge_seen;
+    assign channel_waiting[c] = trigs[c].waiting;
+  end
+
+  always_comb begin
+    waiting = '0;
+    for (int c = 0; c < NumChannels; c++) begin
+      waiting |= channel_waiting[c];
+    end
+  end
+
+  // ===========================================================================
+  // Register decode
+  // ===========================================================================
+
+  logic          [           5:0] word;
+  logic                           read_request;
+  logic                           write_request;
+  trigger_mask_t                  width_select;
+  trigger_mask_t                  glitch_select;
+  trigger_mask_t                  width_write;
+  trigger_mask_t                  glitch_clear;
+  logic                           locked;
+
+  logic          [ WidthBits-1:0] width         [NumTriggers];
+  logic          [GlitchBits-1:0] glitch_count  [NumTriggers];
+  trigger_mask_t                  filtered;
+
+  assign word          = regs.addr[7:2];
+  assign read_request  = regs.valid && !regs.write;
+  assign write_request = regs.valid && regs.write;
+
+  for (genvar n = 0; n < NumTriggers; n++) begin : g_select
+    assign width_select[n]  = word == WordWidth + 6'(n);
+    assign glitch_select[n] = word == WordGlitch + 6'(n);
+  end
+
+  // Width locked while a channel waits on it
+  assign locked       = write_request && |(width_select & waiting);
+  assign width_write  = write_request ? width_select & ~waiting : '0;
+  assign glitch_clear = write_request ? glitch_select : '0;
+
+  // ===========================================================================
+  // Register response
+  // ===========================================================================
+
+  logic                    decoded;
+  logic [RegDataWidth-1:0] read_value;
+
+  always_comb begin
+    decoded    = 1'b0;
+    read_value = '0;
+    for (int n = 0; n < NumTriggers; n++) begin
+      if (width_select[n]) begin
+        decoded    = 1'b1;
+        read_value = RegDataWidth'(width[n]);
+      end
+      if (glitch_select[n]) begin
+        decoded    = 1'b1;
+        read_value = glitch_count[n];
+      end
+    end
+    if (word == WordLevel) begin
+      decoded    = 1'b1;
+      read_value = RegDataWidth'(filtered);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      regs.ack        <= 1'b0;
+      regs.error      <= 1'b0;
+      regs.error_code <= ERR_NONE;
+      regs.rdata      <= '0;
+    end else begin
+      regs.ack        <= regs.valid && decoded;
+      regs.error      <= locked;
+      regs.error_code <= locked ? ERR_REG_LOCKED : ERR_NONE;
+      regs.rdata      <= read_request ? read_value : '0;
+    end
+  end
+
+  // ===========================================================================
+  // Glitch filters
+  // ===========================================================================
+
+  trigger_mask_t glitch;
+
+  for (genvar n = 0; n < NumTriggers; n++) begin : g_filter
+    logic [WidthBits-1:0] window;
+    logic [WidthBits-1:0] run_length;
+    logic [  WidthBits:0] run_next;
+    logic                 differs;
+    logic                 flip;
+    logic                 filter_level;
+    logic                 rise;
+
+    assign window      = (width[n] == '0) ? WidthBits'(1) : width[n];
+    assign differs     = level[n] != filter_level;
+    assign run_next    = run_length + 1'b1;
+    assign flip        = differs && run_next >= (WidthBits + 1)'(window);
+    assign rise        = flip && level[n];
+
+    // A level that returns before the width is reached is a rejected change.
+    assign glitch[n]   = !differs && run_length != '0;
+    assign filtered[n] = filter_level;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        filter_level <= 1'b0;
+        run_length   <= '0;
+        edge_seen[n] <= 1'b0;
+      end else begin
+        edge_seen[n] <= rise;
+        if (flip) begin
+          filter_level <= level[n];
+          run_length   <= '0;
+        end else if (differs) begin
+          run_length <= run_next[WidthBits-1:0];
+        end else begin
+          run_length <= '0;
+        end
+      end
+    end
+
+    // Width and glitch counter
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        width[n]        <= WidthBits'(1);
+        glitch_count[n] <= '0;
+      end else begin
+        if (width_write[n]) begin
+          width[n] <= regs.wdata[WidthBits-1:0];
+        end
+
+        // A clear in the cycle of a glitch leaves the count at one.
+        if (glitch_clear[n]) begin
+          glitch_count[n] <= GlitchBits'(glitch[n]);
+        end else if (glitch[n] && glitch_count[n] != '1) begin
+          glitch_count[n] <= glitch_count[n] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Glitch event
+  // ===========================================================================
+
+  logic [TriggerIdWidth-1:0] glitch_first;
+
+  // Only one event fits the source per cycle. The lowest trigger is logged and
+  // every trigger still counts its own glitch.
+  always_comb begin
+    glitch_first = '0;
+    for (int n = NumTriggers - 1; n >= 0; n--) begin
+      if (glitch[n]) begin
+        glitch_first = TriggerIdWidth'(n);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err.valid  <= 1'b0;
+      err.detail <= '0;
+    end else begin
+      err.valid  <= |glitch;
+      err.detail <= ErrDetailWidth'(glitch_first);
+    end
+  end
+
+  assign err.code = ERR_TRIGGER_GLITCH;
+
+endmodule
