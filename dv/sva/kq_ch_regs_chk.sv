@@ -1,0 +1,190 @@
+// =============================================================================
+// kq_ch_regs_chk.sv : bound assertions for kq_ch_regs
+// =============================================================================
+
+module kq_ch_regs_chk
+  import kq_pkg::*;
+#(
+    parameter int ClipWidth = RegDataWidth,
+
+    localparam int ClipCountWidth = $clog2(Lanes + 1)
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           valid,
+    input logic                           write,
+    input logic      [               7:2] addr,
+    input logic      [  RegDataWidth-1:0] wdata,
+    input logic                           ack,
+    input logic                           error,
+    input err_code_e                      error_code,
+    input logic                           busy,
+    input logic                           armed,
+    input logic                           active_bank,
+    input logic                           dc_mode,
+    input logic      [     SkewWidth-1:0] skew,
+    input logic      [     SlewWidth-1:0] slew,
+    input logic      [  TimeoutWidth-1:0] default_timeout,
+    input logic                           stop,
+    input logic                           arm,
+    input logic                           disarm,
+    input logic                           bank_write,
+    input logic      [ClipCountWidth-1:0] clip_i_count,
+    input logic      [ClipCountWidth-1:0] clip_q_count,
+    input logic      [     ClipWidth-1:0] clip_i,
+    input logic      [     ClipWidth-1:0] clip_q
+);
+
+  localparam int CtrlBankBit = 1;
+
+  logic [7:0] offset;
+  logic known;
+  logic settings_write;
+  logic [SkewWidth+SlewWidth:0] locked_settings;
+  logic [SkewWidth+SlewWidth+TimeoutWidth:0] settings;
+  logic [3:0] pulses;
+  logic bank_change;
+  logic [ClipWidth-1:0] clip_i_model;
+  logic [ClipWidth-1:0] clip_q_model;
+  logic model_valid;
+
+  assign offset = {addr, 2'b00};
+
+  always_comb begin
+    case (offset)
+      RegChCtrl, RegChCmd, RegChStatus, RegChSkew, RegChSlew, RegChTimeout, RegChViolation,
+      RegChClipI, RegChClipQ, RegChPc:
+      known = 1'b1;
+      default: known = 1'b0;
+    endcase
+  end
+
+  assign locked_settings = {dc_mode, skew, slew};
+  assign settings = {locked_settings, default_timeout};
+  assign pulses = {stop, arm, disarm, bank_write};
+  assign bank_change = (wdata[CtrlBankBit] != active_bank);
+  assign settings_write = valid && write &&
+      (offset == RegChCtrl || offset == RegChSkew || offset == RegChSlew);
+
+  // Reference counters, cleared first and then counted
+  always_ff @(posedge clk) begin
+    model_valid  <= rst_n;
+    clip_i_model <= add_clips(clip_i, valid && write && offset == RegChClipI, clip_i_count);
+    clip_q_model <= add_clips(clip_q, valid && write && offset == RegChClipQ, clip_q_count);
+  end
+
+  function automatic logic [ClipWidth-1:0] add_clips(logic [ClipWidth-1:0] count, logic clear,
+                                                     logic [ClipCountWidth-1:0] increment);
+    logic [ClipWidth-1:0] base;
+    base = clear ? '0 : count;
+    if (base > ~ClipWidth'(increment)) begin
+      return '1;
+    end
+    return base + ClipWidth'(increment);
+  endfunction
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ===========================================================================
+  // Response timing
+  // ===========================================================================
+
+  a_ack_known :
+  assert property (valid && known |=> ack)
+  else $error("kq_ch_regs_chk: no ack for offset %h", $past(offset));
+
+  a_ack_unknown :
+  assert property (valid && !known |=> !ack)
+  else $error("kq_ch_regs_chk: ack for undecoded offset %h", $past(offset));
+
+  a_ack_request :
+  assert property (ack |-> $past(valid))
+  else $error("kq_ch_regs_chk: ack without a request");
+
+  a_error_write :
+  assert property (error |-> ack && $past(write))
+  else $error("kq_ch_regs_chk: error on a read or without ack");
+
+  a_error_code :
+  assert property (ack |-> error == (error_code != ERR_NONE))
+  else $error("kq_ch_regs_chk: error flag and code %s disagree", error_code.name());
+
+  // ===========================================================================
+  // Locks and values
+  // ===========================================================================
+
+  a_busy_locked :
+  assert property (settings_write && busy |=> error && error_code == ERR_REG_LOCKED)
+  else $error("kq_ch_regs_chk: setting written while busy");
+
+  a_bank_locked :
+  assert property (valid && write && offset == RegChCtrl && armed && bank_change
+                   |=> error && error_code == ERR_REG_LOCKED)
+  else $error("kq_ch_regs_chk: bank select written while armed");
+
+  a_timeout_value :
+  assert property (valid && write && offset == RegChTimeout && wdata == '0
+                   |=> error && error_code == ERR_REG_VALUE)
+  else $error("kq_ch_regs_chk: zero timeout accepted");
+
+  a_timeout_nonzero :
+  assert property (default_timeout != '0)
+  else $error("kq_ch_regs_chk: default timeout is zero");
+
+  // ===========================================================================
+  // Refused writes
+  // ===========================================================================
+
+  a_refused_no_change :
+  assert property (ack && error |-> $stable(settings) && pulses == '0)
+  else $error("kq_ch_regs_chk: refused write changed state");
+
+  a_settings_held :
+  assert property ($past(rst_n) && $past(busy) |-> $stable(locked_settings) && !bank_write)
+  else $error("kq_ch_regs_chk: setting changed while busy");
+
+  // ===========================================================================
+  // Clip counters
+  // ===========================================================================
+
+  a_clip_i_count :
+  assert property (model_valid |-> clip_i == clip_i_model)
+  else $error("kq_ch_regs_chk: CLIP_I %0d, expected %0d", clip_i, clip_i_model);
+
+  a_clip_q_count :
+  assert property (model_valid |-> clip_q == clip_q_model)
+  else $error("kq_ch_regs_chk: CLIP_Q %0d, expected %0d", clip_q, clip_q_model);
+
+endmodule
+
+bind kq_ch_regs kq_ch_regs_chk #(
+    .ClipWidth(ClipWidth)
+) u_kq_ch_regs_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .valid          (regs.valid),
+    .write          (regs.write),
+    .addr           (regs.addr[7:2]),
+    .wdata          (regs.wdata),
+    .ack            (regs.ack),
+    .error          (regs.error),
+    .error_code     (regs.error_code),
+    .busy           (busy),
+    .armed          (armed),
+    .active_bank    (active_bank),
+    .dc_mode        (dc_mode),
+    .skew           (skew),
+    .slew           (slew),
+    .default_timeout(default_timeout),
+    .stop           (stop),
+    .arm            (arm),
+    .disarm         (disarm),
+    .bank_write     (bank_write),
+    .clip_i_count   (clip_i_count),
+    .clip_q_count   (clip_q_count),
+    .clip_i         (clip_i),
+    .clip_q         (clip_q)
+);

@@ -1,0 +1,374 @@
+// =============================================================================
+// kq_channel_tb.sv : program-to-DAC timing test of kq_channel
+// =============================================================================
+
+module kq_channel_tb;
+  import kq_pkg::*;
+
+  localparam int ChannelIndex = 2;
+  localparam int ResetCycles = 4;
+  localparam int WatchdogCycles = 20000;
+  localparam int RunCycleLimit = 1000;
+
+  // Cycles from the prime pulse to go, as the time base sends them
+  localparam int PrimeToGo = LStart - LReg - 1;
+
+  localparam int Skews = 5;
+  localparam int SkewValue[Skews] = '{0, 5, 3, 4, 255};
+
+  // Program: amplitude steps on a flat envelope at zero frequency, so every
+  // lane of a cycle carries one known value.
+  localparam int Instructions = 5;
+  localparam logic signed [AmpWidth-1:0] FirstAmp = 16'sd16384;
+  localparam logic signed [AmpWidth-1:0] SecondAmp = 16'sd8192;
+  localparam int FirstDuration = 20;
+  localparam int SecondDuration = 10;
+  localparam int WaitDuration = 5;
+  localparam int OffDuration = 7;
+  localparam int EndDuration = LSwap;
+
+  // rnd(A * 131071, 17) for the cosine of phase 0
+  localparam logic [SampleWidth-1:0] FirstLevel = 16'd16384;
+  localparam logic [SampleWidth-1:0] SecondLevel = 16'd8192;
+
+  typedef logic [InstrWidth-1:0] word_t;
+
+  logic clk;
+  logic rst_n;
+  int   cycle;
+  int   errors;
+
+  kq_reg_if regs ();
+  kq_mem_if prog_mem ();
+  kq_env_if env ();
+  kq_start_if start ();
+  kq_trig_if trig ();
+  kq_bar_if bar ();
+  kq_rdo_if rdo ();
+  kq_outcome_if outcome ();
+  kq_err_if err ();
+
+  logic [Lanes-1:0][SampleWidth-1:0] dac_i;
+  logic [Lanes-1:0][SampleWidth-1:0] dac_q;
+
+  kq_channel #(
+      .ChannelIndex(ChannelIndex)
+  ) u_dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .regs    (regs),
+      .prog_mem(prog_mem),
+      .env_rd  (env),
+      .env_desc(env),
+      .start   (start),
+      .trig    (trig),
+      .bar     (bar),
+      .rdo     (rdo),
+      .outcome (outcome),
+      .err     (err),
+      .dac_i_o (dac_i),
+      .dac_q_o (dac_q)
+  );
+
+  // ===========================================================================
+  // Units around the channel
+  // ===========================================================================
+
+  // Only the flat envelope is used, and no result is ever valid.
+  always_comb begin
+    env.rd_data = '0;
+    env.count   = '0;
+    for (int id = 0; id < NumEnvIds; id++) begin
+      env.desc[id] = '0;
+    end
+    env.desc[0].flat      = 1'b1;
+    env.desc[0].length    = EnvLenWidth'(1);
+    env.desc[0].stretch   = StretchWidth'(1);
+
+    trig.edge_seen        = '0;
+    bar.release_go        = 1'b0;
+    bar.timed_out         = 1'b0;
+    bar.member_failed     = 1'b0;
+    outcome.value         = '0;
+    outcome.valid         = '0;
+    outcome.invalid       = '0;
+    outcome.pending       = '0;
+    outcome.default_value = '0;
+    outcome.delivered     = '0;
+  end
+
+  // Readout, barrier, trigger and envelope requests have no consumer here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_outputs;
+  assign unused_outputs = ^{
+      rdo.announce,
+      rdo.input_sel,
+      rdo.result_bit,
+      rdo.disc_set,
+      rdo.window,
+      rdo.start,
+      bar.arrive,
+      bar.mask,
+      bar.timeout,
+      bar.failed,
+      trig.waiting,
+      prog_mem.rsp_rdata,
+      env.rd_valid,
+      env.rd_line,
+      err.code,
+      err.detail
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The program has no error, so the channel never logs.
+  always @(posedge clk) begin
+    if (rst_n && err.valid) begin
+      $display("FAIL cycle %0d: error event %s", cycle, err.code.name());
+      errors <= errors + 1;
+    end
+  end
+
+  // ===========================================================================
+  // Program
+  // ===========================================================================
+
+  function automatic word_t pulse(opcode_e op, logic silent, logic [AmpWidth-1:0] amp,
+                                  logic [PulseDurWidth-1:0] duration);
+    word_t value;
+    value                      = '0;
+    value[OpcodeMsb:OpcodeLsb] = op;
+    value[SilentBit]           = silent;
+    value[DurMsb:DurLsb]       = duration;
+    value[AmpMsb:AmpLsb]       = amp;
+    return value;
+  endfunction
+
+  function automatic word_t control(opcode_e op, int duration);
+    word_t value;
+    value                      = '0;
+    value[OpcodeMsb:OpcodeLsb] = op;
+    if (op == OP_END) begin
+      value[DurMsb:DurLsb] = PulseDurWidth'(duration);
+    end else begin
+      value[WaitMsb:WaitLsb] = WaitWidth'(duration);
+    end
+    return value;
+  endfunction
+
+  function automatic logic [LineWidth-1:0] program_line();
+    word_t words[Instructions];
+    logic [LineWidth-1:0] line;
+    words[0] = pulse(OP_STA, 1'b0, FirstAmp, PulseDurWidth'(FirstDuration));
+    words[1] = pulse(OP_STA, 1'b0, SecondAmp, PulseDurWidth'(SecondDuration));
+    words[2] = control(OP_WAIT, WaitDuration);
+    words[3] = pulse(OP_STA, 1'b1, SecondAmp, PulseDurWidth'(OffDuration));
+    line     = '0;
+    for (int slot = 0; slot < InstrPerLine; slot++) begin
+      line[slot*InstrWidth+:InstrWidth] = words[slot];
+    end
+    return line;
+  endfunction
+
+  function automatic logic [LineWidth-1:0] end_line();
+    logic [LineWidth-1:0] line;
+    line                 = '0;
+    line[InstrWidth-1:0] = control(OP_END, EndDuration);
+    return line;
+  endfunction
+
+  // Value of every lane of cycle t relative to the first start cycle
+  function automatic logic [SampleWidth-1:0] level(int offset);
+    if (offset < 0) return '0;
+    if (offset < FirstDuration) return FirstLevel;
+    if (offset < FirstDuration + SecondDuration + WaitDuration) return SecondLevel;
+    return '0;
+  endfunction
+
+  // ===========================================================================
+  // Clock and watchdog
+  // ===========================================================================
+
+  initial begin
+    clk   = 1'b0;
+    rst_n = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("FAIL kq_channel_tb: watchdog expired at cycle %0d", cycle);
+      $fatal(1);
+    end
+  end
+
+  // ===========================================================================
+  // Bus helpers
+  // ===========================================================================
+
+  task automatic idle_buses();
+    regs.valid         = 1'b0;
+    regs.write         = 1'b0;
+    regs.addr          = '0;
+    regs.wdata         = '0;
+    regs.wstrb         = '1;
+    prog_mem.valid     = 1'b0;
+    prog_mem.write     = 1'b0;
+    prog_mem.rmw       = 1'b0;
+    prog_mem.line      = '0;
+    prog_mem.wdata     = '0;
+    start.prime        = 1'b0;
+    start.go           = 1'b0;
+    start.frames_clear = 1'b0;
+  endtask
+
+  task automatic register_access(logic write, logic [7:0] offset, logic [31:0] wdata,
+                                 output logic [31:0] rdata);
+    @(negedge clk);
+    regs.valid = 1'b1;
+    regs.write = write;
+    regs.addr  = RegChannelBase + RegChannelSpan * 16'(ChannelIndex) + 16'(offset);
+    regs.wdata = wdata;
+    @(negedge clk);
+    regs.valid = 1'b0;
+    if (!regs.ack || regs.error) begin
+      $display("FAIL cycle %0d: register %h access ack %b error %b", cycle, offset, regs.ack,
+               regs.error);
+      errors++;
+    end
+    rdata = regs.rdata;
+  endtask
+
+  task automatic write_line(int line, logic [LineWidth-1:0] data);
+    @(negedge clk);
+    prog_mem.valid = 1'b1;
+    prog_mem.write = 1'b1;
+    prog_mem.line  = MemLineAddrWidth'(line);
+    prog_mem.wdata = data;
+    @(negedge clk);
+    prog_mem.valid = 1'b0;
+    @(negedge clk);
+    if (!prog_mem.rsp_valid || prog_mem.rsp_error) begin
+      $display("FAIL cycle %0d: program line %0d write refused", cycle, line);
+      errors++;
+    end
+  endtask
+
+  // ===========================================================================
+  // DAC check
+  // ===========================================================================
+
+  // Sample k of cycle t leaves at output sample 4 (t + L_OUT) + k + skew.
+  int first_start;
+  int skew;
+  int nonzero_samples;
+
+  initial begin
+    first_start     = -RunCycleLimit;
+    skew            = 0;
+    nonzero_samples = 0;
+    forever begin
+      @(negedge clk);
+      if (rst_n) begin
+        for (int lane = 0; lane < Lanes; lane++) begin
+          int sample;
+          int source_cycle;
+          logic [SampleWidth-1:0] expect_i;
+          sample       = Lanes * (cycle - LOut) + lane - skew;
+          source_cycle = (sample >= 0) ? sample / Lanes : -1;
+          expect_i     = level(source_cycle - first_start);
+          if (dac_i[lane] !== expect_i || dac_q[lane] !== '0) begin
+            $display("FAIL cycle %0d lane %0d skew %0d: DAC %h %h, expected %h 0000", cycle, lane,
+                     skew, dac_i[lane], dac_q[lane], expect_i);
+            errors++;
+          end
+          if (expect_i != '0) begin
+            nonzero_samples++;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Runs
+  // ===========================================================================
+
+  task automatic run(int skew_value);
+    logic [31:0] rdata;
+    int prime_cycle;
+    int end_start;
+
+    register_access(1'b1, RegChSkew, 32'(skew_value), rdata);
+    skew = skew_value;
+
+    @(negedge clk);
+    start.prime = 1'b1;
+    prime_cycle = cycle;
+    @(negedge clk);
+    start.prime = 1'b0;
+    repeat (PrimeToGo - 1) @(negedge clk);
+    start.go           = 1'b1;
+    start.frames_clear = 1'b1;
+    first_start        = cycle + 1;
+    @(negedge clk);
+    start.go           = 1'b0;
+    start.frames_clear = 1'b0;
+
+    end_start          = first_start + FirstDuration + SecondDuration + WaitDuration + OffDuration;
+    while (start.state != CH_DONE && cycle < prime_cycle + RunCycleLimit) begin
+      @(negedge clk);
+      if (start.state == CH_RUNNING && cycle > end_start) begin
+        $display("FAIL cycle %0d: still running after the END start %0d", cycle, end_start);
+        errors++;
+      end
+    end
+    if (cycle != end_start + LDrain) begin
+      $display("FAIL skew %0d: DONE in cycle %0d, expected %0d", skew_value, cycle,
+               end_start + LDrain);
+      errors++;
+    end
+
+    register_access(1'b0, RegChStatus, '0, rdata);
+    if (rdata[2:0] != CH_DONE || rdata[15:8] != ERR_NONE) begin
+      $display("FAIL skew %0d: STATUS %h after the run", skew_value, rdata);
+      errors++;
+    end
+    register_access(1'b0, RegChClipI, '0, rdata);
+    if (rdata != '0) begin
+      $display("FAIL skew %0d: CLIP_I %0d", skew_value, rdata);
+      errors++;
+    end
+    repeat (LOut) @(negedge clk);
+  endtask
+
+  initial begin
+    cycle  = 0;
+    errors = 0;
+    idle_buses();
+
+    repeat (ResetCycles) @(negedge clk);
+    rst_n = 1'b1;
+
+    write_line(0, program_line());
+    write_line(1, end_line());
+
+    for (int index = 0; index < Skews; index++) begin
+      run(SkewValue[index]);
+    end
+
+    if (nonzero_samples != Skews * Lanes * (FirstDuration + SecondDuration + WaitDuration)) begin
+      $display("FAIL kq_channel_tb: %0d pulse samples seen", nonzero_samples);
+      errors++;
+    end
+
+    if (errors == 0) begin
+      $display("PASS kq_channel_tb (%0d cycles, %0d runs)", cycle, Skews);
+      $finish;
+    end else begin
+      $display("FAIL kq_channel_tb: %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
+endmodule

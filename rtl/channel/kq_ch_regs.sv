@@ -1,0 +1,259 @@
+// =============================================================================
+// kq_ch_regs.sv : channel register window
+// =============================================================================
+
+module kq_ch_regs
+  import kq_pkg::*;
+#(
+    parameter int ClipWidth = RegDataWidth,
+
+    localparam int ClipCountWidth = $clog2(Lanes + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    kq_reg_if.slave regs,
+
+    // program fetch
+    output logic bank_write,
+    output logic bank_value,
+    output logic arm,
+    output logic disarm,
+    input  logic active_bank,
+    input  logic armed,
+    input  logic swap_ready,
+
+    // issue engine
+    output logic                          stop,
+    output logic      [ TimeoutWidth-1:0] default_timeout,
+    input  ch_state_e                     state,
+    input  err_code_e                     halt_code,
+    input  logic      [ProgAddrWidth-1:0] halt_addr,
+    input  logic      [ProgAddrWidth-1:0] pc,
+    input  logic                          busy,
+    input  logic                          late_flag_set,
+    input  logic                          invalid_flag_set,
+
+    // datapath settings and clip counts
+    output logic                      dc_mode,
+    output logic [     SlewWidth-1:0] slew,
+    output logic [     SkewWidth-1:0] skew,
+    input  logic [ClipCountWidth-1:0] clip_i_count,
+    input  logic [ClipCountWidth-1:0] clip_q_count
+);
+
+  // ===========================================================================
+  // Field positions
+  // ===========================================================================
+
+  localparam int CtrlModeBit = 0;
+  localparam int CtrlBankBit = 1;
+
+  localparam int CmdStopBit = 0;
+  localparam int CmdArmBit = 1;
+  localparam int CmdDisarmBit = 2;
+
+  localparam int StatusStateLsb = 0;
+  localparam int StatusBankBit = 3;
+  localparam int StatusArmedBit = 4;
+  localparam int StatusReadyBit = 5;
+  localparam int StatusCodeLsb = 8;
+  localparam int StatusAddrLsb = 16;
+
+  localparam int ViolationLateBit = 0;
+  localparam int ViolationInvalidBit = 1;
+
+  localparam int OffsetLsb = 2;
+  localparam int OffsetMsb = 7;
+
+  localparam logic [ClipWidth-1:0] ClipMax = '1;
+
+  typedef logic [OffsetMsb-OffsetLsb:0] offset_t;
+
+  localparam offset_t OffsetCtrl = RegChCtrl[OffsetMsb:OffsetLsb];
+  localparam offset_t OffsetCmd = RegChCmd[OffsetMsb:OffsetLsb];
+  localparam offset_t OffsetStatus = RegChStatus[OffsetMsb:OffsetLsb];
+  localparam offset_t OffsetSkew = RegChSkew[OffsetMsb:OffsetLsb];
+  localparam offset_t OffsetSlew = RegChSlew[OffsetMsb:OffsetLsb];
+  localparam offset_t OffsetTimeout = RegChTimeout[OffsetMsb:OffsetLsb];
+  localparam offset_t OffsetViolation = RegChViolation[OffsetMsb:OffsetLsb];
+  localparam offset_t OffsetClipI = RegChClipI[OffsetMsb:OffsetLsb];
+  localparam offset_t OffsetClipQ = RegChClipQ[OffsetMsb:OffsetLsb];
+  localparam offset_t OffsetPc = RegChPc[OffsetMsb:OffsetLsb];
+
+  offset_t offset;
+  logic decoded;
+  logic locked;
+  logic bad_value;
+  logic refused;
+  logic write_ok;
+  logic ctrl_write;
+  logic cmd_write;
+  logic violation_write;
+  logic [RegDataWidth-1:0] read_value;
+
+  logic late_flag;
+  logic invalid_flag;
+  logic [ClipWidth-1:0] clip_i;
+  logic [ClipWidth-1:0] clip_q;
+
+  if (ClipWidth > RegDataWidth) begin : g_clip_width_check
+    $error("kq_ch_regs: clip counters of %0d bits do not fit a register", ClipWidth);
+  end
+
+  // Window matching is done by the crossbar and WSTRB errors by the host port.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_bus;
+  assign unused_bus = ^{regs.addr, regs.wstrb};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ===========================================================================
+  // Decode and locks
+  // ===========================================================================
+
+  assign offset = regs.addr[OffsetMsb:OffsetLsb];
+
+  always_comb begin
+    case (offset)
+      OffsetCtrl, OffsetCmd, OffsetStatus, OffsetSkew, OffsetSlew, OffsetTimeout,
+      OffsetViolation, OffsetClipI, OffsetClipQ, OffsetPc:
+      decoded = regs.valid;
+      default: decoded = 1'b0;
+    endcase
+  end
+
+  // A CTRL write while a swap is armed is refused only when it would change
+  // the bank, so the mode bit can still be written then.
+  always_comb begin
+    case (offset)
+      OffsetCtrl: locked = busy || (armed && (regs.wdata[CtrlBankBit] != active_bank));
+      OffsetSkew, OffsetSlew: locked = busy;
+      default: locked = 1'b0;
+    endcase
+  end
+
+  assign bad_value       = (offset == OffsetTimeout) && (regs.wdata == '0);
+  assign refused         = decoded && regs.write && (locked || bad_value);
+  assign write_ok        = decoded && regs.write && !refused;
+  assign ctrl_write      = write_ok && (offset == OffsetCtrl);
+  assign cmd_write       = write_ok && (offset == OffsetCmd);
+  assign violation_write = write_ok && (offset == OffsetViolation);
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dc_mode         <= 1'b0;
+      skew            <= '0;
+      slew            <= '0;
+      default_timeout <= DefaultTimeout;
+    end else if (write_ok) begin
+      case (offset)
+        OffsetCtrl:    dc_mode <= regs.wdata[CtrlModeBit];
+        OffsetSkew:    skew <= regs.wdata[SkewWidth-1:0];
+        OffsetSlew:    slew <= regs.wdata[SlewWidth-1:0];
+        OffsetTimeout: default_timeout <= regs.wdata[TimeoutWidth-1:0];
+        default:       ;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Command pulses
+  // ===========================================================================
+
+  // Pulses are seen in C+2, so the units act in C+3.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stop       <= 1'b0;
+      arm        <= 1'b0;
+      disarm     <= 1'b0;
+      bank_write <= 1'b0;
+      bank_value <= 1'b0;
+    end else begin
+      stop       <= cmd_write && regs.wdata[CmdStopBit];
+      arm        <= cmd_write && regs.wdata[CmdArmBit];
+      disarm     <= cmd_write && regs.wdata[CmdDisarmBit];
+      bank_write <= ctrl_write && (regs.wdata[CtrlBankBit] != active_bank);
+      bank_value <= regs.wdata[CtrlBankBit];
+    end
+  end
+
+  // ===========================================================================
+  // Violation flags and clip counters
+  // ===========================================================================
+
+  // A clear and a new event in one cycle leave the event counted.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_flag    <= 1'b0;
+      invalid_flag <= 1'b0;
+      clip_i       <= '0;
+      clip_q       <= '0;
+    end else begin
+      late_flag <= (late_flag && !(violation_write && regs.wdata[ViolationLateBit])) ||
+          late_flag_set;
+      invalid_flag <= (invalid_flag && !(violation_write && regs.wdata[ViolationInvalidBit])) ||
+          invalid_flag_set;
+      clip_i <= count_clips(clip_i, write_ok && (offset == OffsetClipI), clip_i_count);
+      clip_q <= count_clips(clip_q, write_ok && (offset == OffsetClipQ), clip_q_count);
+    end
+  end
+
+  function automatic logic [ClipWidth-1:0] count_clips(logic [ClipWidth-1:0] count, logic clear,
+                                                       logic [ClipCountWidth-1:0] increment);
+    logic [ClipWidth:0] sum;
+    sum = {1'b0, clear ? '0 : count} + (ClipWidth + 1)'(increment);
+    return sum[ClipWidth] ? ClipMax : sum[ClipWidth-1:0];
+  endfunction
+
+  // ===========================================================================
+  // Read data and response
+  // ===========================================================================
+
+  always_comb begin
+    read_value = '0;
+    case (offset)
+      OffsetCtrl: begin
+        read_value[CtrlModeBit] = dc_mode;
+        read_value[CtrlBankBit] = active_bank;
+      end
+      OffsetStatus: begin
+        read_value[StatusStateLsb+:$bits(ch_state_e)] = state;
+        read_value[StatusBankBit]                     = active_bank;
+        read_value[StatusArmedBit]                    = armed;
+        read_value[StatusReadyBit]                    = swap_ready;
+        read_value[StatusCodeLsb+:$bits(err_code_e)]  = halt_code;
+        read_value[StatusAddrLsb+:ProgAddrWidth]      = halt_addr;
+      end
+      OffsetSkew: read_value[SkewWidth-1:0] = skew;
+      OffsetSlew: read_value[SlewWidth-1:0] = slew;
+      OffsetTimeout: read_value[TimeoutWidth-1:0] = default_timeout;
+      OffsetViolation: begin
+        read_value[ViolationLateBit]    = late_flag;
+        read_value[ViolationInvalidBit] = invalid_flag;
+      end
+      OffsetClipI: read_value[ClipWidth-1:0] = clip_i;
+      OffsetClipQ: read_value[ClipWidth-1:0] = clip_q;
+      OffsetPc: read_value[ProgAddrWidth-1:0] = pc;
+      default: read_value = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      regs.ack        <= 1'b0;
+      regs.error      <= 1'b0;
+      regs.error_code <= ERR_NONE;
+      regs.rdata      <= '0;
+    end else begin
+      regs.ack <= decoded;
+      regs.error <= refused;
+      regs.error_code <= !refused ? ERR_NONE : locked ? ERR_REG_LOCKED : ERR_REG_VALUE;
+      regs.rdata <= (decoded && !regs.write) ? read_value : '0;
+    end
+  end
+
+endmodule

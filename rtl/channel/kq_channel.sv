@@ -1,0 +1,214 @@
+// =============================================================================
+// kq_channel.sv : one sequencer channel from program to DAC
+// =============================================================================
+
+module kq_channel
+  import kq_pkg::*;
+#(
+    parameter int ChannelIndex = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    kq_reg_if.slave       regs,
+    kq_mem_if.slave       prog_mem,
+    kq_env_if.engine      env_rd,
+    kq_env_if.decoder     env_desc,
+    kq_start_if.channel   start,
+    kq_trig_if.channel    trig,
+    kq_bar_if.channel     bar,
+    kq_rdo_if.source      rdo,
+    kq_outcome_if.channel outcome,
+    kq_err_if.source      err,
+
+    output logic [Lanes-1:0][SampleWidth-1:0] dac_i_o,
+    output logic [Lanes-1:0][SampleWidth-1:0] dac_q_o
+);
+
+  localparam int ClipCountWidth = $clog2(Lanes + 1);
+
+  kq_instr_if instr_bus ();
+  kq_ctrl_if ctrl_bus ();
+  kq_iq_if #(.Width(SincosWidth)) phasor ();
+  kq_iq_if #(.Width(SampleWidth)) mixed ();
+
+  // fetch to decode
+  logic                           word_valid;
+  logic                           word_ready;
+  logic      [    InstrWidth-1:0] word;
+  logic      [ ProgAddrWidth-1:0] word_addr;
+  logic                           word_past_end;
+
+  // fetch control
+  logic                           fetch_restart;
+  logic                           fetch_swap;
+  logic                           fetch_busy;
+  logic                           swap_ready;
+
+  // register block
+  logic                           bank_write;
+  logic                           bank_value;
+  logic                           arm;
+  logic                           disarm;
+  logic                           active_bank;
+  logic                           armed;
+  logic                           stop;
+  logic      [  TimeoutWidth-1:0] default_timeout;
+  ch_state_e                      state;
+  err_code_e                      halt_code;
+  logic      [ ProgAddrWidth-1:0] halt_addr;
+  logic      [ ProgAddrWidth-1:0] pc;
+  logic                           busy;
+  logic                           late_flag_set;
+  logic                           invalid_flag_set;
+  logic                           dc_mode;
+  logic      [     SlewWidth-1:0] slew;
+  logic      [     SkewWidth-1:0] skew;
+  logic      [ClipCountWidth-1:0] clip_i_count;
+  logic      [ClipCountWidth-1:0] clip_q_count;
+
+  // The feedback rules, the start markers and the phasor mask have no user in
+  // this release.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                           unused_signals;
+  assign unused_signals = ^{
+      outcome.delivered, ctrl_bus.ctrl.start, ctrl_bus.ctrl.run_start, phasor.zero, phasor.clear
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ===========================================================================
+  // Program fetch and decode
+  // ===========================================================================
+
+  kq_prog_fetch u_prog_fetch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .host         (prog_mem),
+      .word_valid   (word_valid),
+      .word_ready   (word_ready),
+      .word         (word),
+      .word_addr    (word_addr),
+      .word_past_end(word_past_end),
+      .restart      (fetch_restart),
+      .swap         (fetch_swap),
+      .busy         (fetch_busy),
+      .swap_ready   (swap_ready),
+      .bank_write   (bank_write),
+      .bank_value   (bank_value),
+      .arm          (arm),
+      .disarm       (disarm),
+      .active_bank  (active_bank),
+      .armed        (armed)
+  );
+
+  kq_decode #(
+      .ChannelIndex(ChannelIndex)
+  ) u_decode (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .word_valid      (word_valid),
+      .word_ready      (word_ready),
+      .word            (word),
+      .word_addr       (word_addr),
+      .word_past_end   (word_past_end),
+      .fetch_restart   (fetch_restart),
+      .fetch_swap      (fetch_swap),
+      .fetch_busy      (fetch_busy),
+      .fetch_swap_ready(swap_ready),
+      .env             (env_desc),
+      .instr           (instr_bus)
+  );
+
+  // ===========================================================================
+  // Issue engine
+  // ===========================================================================
+
+  kq_issue #(
+      .ChannelIndex(ChannelIndex)
+  ) u_issue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .instr           (instr_bus),
+      .ctrl            (ctrl_bus),
+      .start           (start),
+      .trig            (trig),
+      .bar             (bar),
+      .rdo             (rdo),
+      .outcome         (outcome),
+      .err             (err),
+      .stop            (stop),
+      .default_timeout (default_timeout),
+      .state           (state),
+      .halt_code       (halt_code),
+      .halt_addr       (halt_addr),
+      .pc              (pc),
+      .busy            (busy),
+      .late_flag_set   (late_flag_set),
+      .invalid_flag_set(invalid_flag_set)
+  );
+
+  // ===========================================================================
+  // Pulse path
+  // ===========================================================================
+
+  kq_nco u_nco (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .ctrl  (ctrl_bus),
+      .phasor(phasor)
+  );
+
+  kq_env u_env (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .ctrl   (ctrl_bus),
+      .env_rd (env_rd),
+      .phasor (phasor),
+      .dc_mode(dc_mode),
+      .slew   (slew),
+      .out    (mixed)
+  );
+
+  kq_cond u_cond (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in          (mixed),
+      .skew        (skew),
+      .dac_i       (dac_i_o),
+      .dac_q       (dac_q_o),
+      .clip_i_count(clip_i_count),
+      .clip_q_count(clip_q_count)
+  );
+
+  // ===========================================================================
+  // Register window
+  // ===========================================================================
+
+  kq_ch_regs u_ch_regs (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .regs            (regs),
+      .bank_write      (bank_write),
+      .bank_value      (bank_value),
+      .arm             (arm),
+      .disarm          (disarm),
+      .active_bank     (active_bank),
+      .armed           (armed),
+      .swap_ready      (swap_ready),
+      .stop            (stop),
+      .default_timeout (default_timeout),
+      .state           (state),
+      .halt_code       (halt_code),
+      .halt_addr       (halt_addr),
+      .pc              (pc),
+      .busy            (busy),
+      .late_flag_set   (late_flag_set),
+      .invalid_flag_set(invalid_flag_set),
+      .dc_mode         (dc_mode),
+      .slew            (slew),
+      .skew            (skew),
+      .clip_i_count    (clip_i_count),
+      .clip_q_count    (clip_q_count)
+  );
+
+endmodule
