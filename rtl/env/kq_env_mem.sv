@@ -1,0 +1,309 @@
+// =============================================================================
+// kq_env_mem.sv : envelope copies, descriptor table and ENV_COUNT
+// =============================================================================
+
+module kq_env_mem
+  import kq_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+          kq_env_if.memory  env  [NumChannels],
+          kq_mem_if.slave   host,
+          kq_reg_if.slave   regs,
+          kq_run_if.monitor run
+);
+
+  // ===========================================================================
+  // Layout
+  // ===========================================================================
+
+  localparam int MacroSelWidth = $clog2(EnvMacros);
+  localparam int RowWidth = $clog2(EnvMacroDepth);
+  localparam int EntryWidth = 64;
+  localparam int EntriesPerLine = LineWidth / EntryWidth;
+  localparam int DescLines = NumEnvIds / EntriesPerLine;
+  localparam int DescLineWidth = $clog2(DescLines);
+  localparam int StretchCodeWidth = StretchWidth - 1;
+
+  // descriptor entry fields
+  localparam int EntryStartLsb = 0;
+  localparam int EntryLengthLsb = 16;
+  localparam int EntryStretchLsb = 32;
+
+  localparam int DescSelectBit = MemLineAddrWidth - 1;
+
+  typedef struct packed {
+    logic [EnvAddrWidth-1:0]     start;
+    logic [EnvLenWidth-1:0]      length;
+    logic [StretchCodeWidth-1:0] stretch_code;
+  } entry_t;
+
+  function automatic logic [EntryWidth-1:0] pack_entry(input entry_t entry);
+    logic [EntryWidth-1:0] word;
+    word = '0;
+    word[EntryStartLsb+:EnvAddrWidth] = entry.start;
+    word[EntryLengthLsb+:EnvLenWidth] = entry.length;
+    word[EntryStretchLsb+:StretchCodeWidth] = entry.stretch_code;
+    return word;
+  endfunction
+
+  // ===========================================================================
+  // Host access rules
+  // ===========================================================================
+
+  logic                        busy_any;
+  logic                        host_desc;
+  logic [        RowWidth-1:0] host_row;
+  logic [   MacroSelWidth-1:0] host_macro;
+  logic [   DescLineWidth-1:0] host_desc_line;
+  logic                        rmw_open_q;
+  logic [MemLineAddrWidth-1:0] rmw_line_q;
+  logic                        rmw_finish;
+  logic                        host_accept;
+  logic                        env_write;
+  logic                        env_read;
+  logic                        desc_write;
+  logic                        desc_read;
+
+  assign busy_any = |run.busy;
+  assign host_desc = host.line[DescSelectBit];
+  assign host_row = host.line[EnvLineAddrWidth-1:MacroSelWidth];
+  assign host_macro = host.line[MacroSelWidth-1:0];
+  assign host_desc_line = host.line[DescLineWidth-1:0];
+
+  // The write half of an accepted read-modify-write passes even if a channel became busy.
+  assign rmw_finish = host.valid && host.write && host.rmw && rmw_open_q &&
+      (host.line == rmw_line_q);
+  assign host_accept = host.valid && (!busy_any || rmw_finish);
+  assign env_write = host_accept && !host_desc && host.write;
+  assign env_read = host_accept && !host_desc && !host.write;
+  assign desc_write = host_accept && host_desc && host.write;
+  assign desc_read = host_accept && host_desc && !host.write;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rmw_open_q <= 1'b0;
+      rmw_line_q <= '0;
+    end else if (host.valid && host.rmw && !host.write) begin
+      rmw_open_q <= host_accept;
+      rmw_line_q <= host.line;
+    end else if (rmw_finish) begin
+      rmw_open_q <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Envelope copies
+  // ===========================================================================
+
+  logic                        engine_valid[NumChannels];
+  logic [EnvLineAddrWidth-1:0] engine_line [NumChannels];
+
+  logic                        macro_en    [NumChannels] [EnvMacros];
+  logic                        macro_write [NumChannels] [EnvMacros];
+  logic [        RowWidth-1:0] macro_addr  [NumChannels] [EnvMacros];
+  logic [       LineWidth-1:0] macro_rdata [NumChannels] [EnvMacros];
+
+  logic [   MacroSelWidth-1:0] first_q     [NumChannels];
+  logic                        pending_q   [NumChannels];
+  logic [     2*LineWidth-1:0] rd_data_q   [NumChannels];
+
+  for (genvar c = 0; c < NumChannels; c++) begin : g_copy
+    logic [MacroSelWidth-1:0] first;
+    logic [MacroSelWidth-1:0] second;
+    logic [     RowWidth-1:0] row;
+    logic                     wrap;
+
+    assign engine_valid[c] = env[c].rd_valid;
+    assign engine_line[c]  = env[c].rd_line;
+    assign first           = engine_line[c][MacroSelWidth-1:0];
+    assign second          = first + 1'b1;
+    assign row             = engine_line[c][EnvLineAddrWidth-1:MacroSelWidth];
+    assign wrap            = (first == MacroSelWidth'(EnvMacros - 1));
+
+    // Line L sits in macro L mod 4, so lines L and L+1 always use two macros and only
+    // macro 0 can need the next row.
+    for (genvar m = 0; m < EnvMacros; m++) begin : g_macro
+      logic host_hit;
+      logic engine_hit;
+
+      assign host_hit = (env_write || (env_read && c == 0)) && (host_macro == MacroSelWidth'(m));
+      assign engine_hit = engine_valid[c] &&
+          ((first == MacroSelWidth'(m)) || (second == MacroSelWidth'(m)));
+
+      assign macro_en[c][m] = host_hit || engine_hit;
+      assign macro_write[c][m] = host_hit && host.write;
+      if (m == 0) begin : g_wrap
+        assign macro_addr[c][m] = host_hit ? host_row : row + RowWidth'(wrap);
+      end else begin : g_same_row
+        assign macro_addr[c][m] = host_hit ? host_row : row;
+      end
+
+      kq_ram_sp #(
+          .Depth(EnvMacroDepth),
+          .Width(LineWidth)
+      ) u_ram (
+          .clk  (clk),
+          .en   (macro_en[c][m]),
+          .write(macro_write[c][m]),
+          .addr (macro_addr[c][m]),
+          .wdata(host.wdata),
+          .rdata(macro_rdata[c][m])
+      );
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        pending_q[c] <= 1'b0;
+        first_q[c]   <= '0;
+      end else begin
+        pending_q[c] <= engine_valid[c];
+        first_q[c]   <= first;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (pending_q[c]) begin
+        rd_data_q[c] <= {macro_rdata[c][first_q[c]+1'b1], macro_rdata[c][first_q[c]]};
+      end
+    end
+
+    assign env[c].rd_data = rd_data_q[c];
+  end
+
+  // ===========================================================================
+  // Descriptor table
+  // ===========================================================================
+
+  entry_t                                   entry_q    [1:NumEnvIds-1];
+  env_desc_t [NumEnvIds-1:0]                desc_table;
+  logic      [DescLines-1:0][LineWidth-1:0] desc_lines;
+
+  // Unwritten entries read as length 0, which the decoder rejects as out of range.
+  for (genvar id = 1; id < NumEnvIds; id++) begin : g_entry
+    localparam int EntryBase = EntryWidth * (id % EntriesPerLine);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        entry_q[id] <= '0;
+      end else if (desc_write && (host_desc_line == DescLineWidth'(id / EntriesPerLine))) begin
+        entry_q[id].start        <= host.wdata[EntryBase+EntryStartLsb+:EnvAddrWidth];
+        entry_q[id].length       <= host.wdata[EntryBase+EntryLengthLsb+:EnvLenWidth];
+        entry_q[id].stretch_code <= host.wdata[EntryBase+EntryStretchLsb+:StretchCodeWidth];
+      end
+    end
+
+    assign desc_table[id] = '{
+            flat: 1'b0,
+            start: entry_q[id].start,
+            length: entry_q[id].length,
+            stretch: StretchWidth'(entry_q[id].stretch_code) + 1'b1
+        };
+    assign desc_lines[id/EntriesPerLine][EntryWidth*(id%EntriesPerLine)+:EntryWidth] = pack_entry(
+        entry_q[id]
+    );
+  end
+
+  // ID 0 is the flat envelope and reads as zero
+  assign desc_table[0] = '{
+          flat: 1'b1,
+          start: '0,
+          length: EnvLenWidth'(1),
+          stretch: StretchWidth'(1)
+      };
+  assign desc_lines[0][EntryWidth-1:0] = '0;
+
+  // ===========================================================================
+  // ENV_COUNT
+  // ===========================================================================
+
+  logic                  reg_hit;
+  logic [EnvIdWidth-1:0] count_q;
+
+  assign reg_hit = regs.valid && (regs.addr[7:2] == RegEnvCount[7:2]);
+
+  // The window base is matched upstream, and the other data and strobe bits are ignored.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_reg_bits;
+  assign unused_reg_bits = ^{regs.addr[15:8], regs.addr[1:0], regs.wdata[31:EnvIdWidth],
+                             regs.wstrb[3:1]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else if (reg_hit && regs.write && !busy_any && regs.wstrb[0]) begin
+      count_q <= regs.wdata[EnvIdWidth-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      regs.ack        <= 1'b0;
+      regs.error      <= 1'b0;
+      regs.error_code <= ERR_NONE;
+      regs.rdata      <= '0;
+    end else begin
+      regs.ack        <= reg_hit;
+      regs.error      <= reg_hit && regs.write && busy_any;
+      regs.error_code <= (reg_hit && regs.write && busy_any) ? ERR_REG_LOCKED : ERR_NONE;
+      regs.rdata      <= (reg_hit && !regs.write) ? RegDataWidth'(count_q) : '0;
+    end
+  end
+
+  for (genvar c = 0; c < NumChannels; c++) begin : g_table
+    assign env[c].desc  = desc_table;
+    assign env[c].count = count_q;
+  end
+
+  // ===========================================================================
+  // Host responses
+  // ===========================================================================
+
+  logic                     rsp_valid_q;
+  logic                     rsp_error_q;
+  logic                     env_read_q;
+  logic                     desc_read_q;
+  logic [MacroSelWidth-1:0] host_macro_q;
+  logic [DescLineWidth-1:0] host_desc_line_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid_q <= 1'b0;
+      rsp_error_q <= 1'b0;
+      env_read_q  <= 1'b0;
+      desc_read_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= host.valid;
+      rsp_error_q <= host.valid && !host_accept;
+      env_read_q  <= env_read;
+      desc_read_q <= desc_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    host_macro_q     <= host_macro;
+    host_desc_line_q <= host_desc_line;
+  end
+
+  // The table is read a cycle after the request, which still gives the requested value because
+  // a write in that cycle only lands at its end.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      host.rsp_valid <= 1'b0;
+      host.rsp_error <= 1'b0;
+      host.rsp_rdata <= '0;
+    end else begin
+      host.rsp_valid <= rsp_valid_q;
+      host.rsp_error <= rsp_error_q;
+      if (env_read_q) begin
+        host.rsp_rdata <= macro_rdata[0][host_macro_q];
+      end else if (desc_read_q) begin
+        host.rsp_rdata <= desc_lines[host_desc_line_q];
+      end else begin
+        host.rsp_rdata <= '0;
+      end
+    end
+  end
+
+endmodule
