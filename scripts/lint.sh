@@ -35,7 +35,7 @@ for tool in verilator slang; do
   fi
 done
 
-check verilator verilator --quiet --lint-only -Wall --top-module "$top" -f "$sim_list" -f "$sva_list"
+check verilator verilator --quiet --lint-only -Wall --top-module "$top" rtl/kq_waivers.vlt -f "$sim_list" -f "$sva_list"
 
 # The driver warnings are enabled because Yosys turns an undriven variable into
 # a constant and elaboration cannot see it.

@@ -39,6 +39,8 @@ package kq_pkg;
   localparam int ResultBitWidth = $clog2(NumResultBits);
   localparam int TriggerIdWidth = $clog2(NumTriggers);
   localparam int DiscSetWidth = $clog2(NumDiscSets);
+  localparam int TagWidth = 4;
+  localparam int SumWidth = 48;
 
   // ===========================================================================
   // Memories

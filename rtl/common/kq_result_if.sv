@@ -9,9 +9,9 @@ interface kq_result_if;
   logic        [ResultBitWidth-1:0] result_bit;
   logic                             value;
   logic                             invalid;
-  logic        [     TimeWidth-1:0] tag;
-  logic signed [              47:0] sum_i;
-  logic signed [              47:0] sum_q;
+  logic        [      TagWidth-1:0] tag;
+  logic signed [      SumWidth-1:0] sum_i;
+  logic signed [      SumWidth-1:0] sum_q;
 
   modport source(
       output valid,

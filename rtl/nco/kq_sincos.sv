@@ -119,16 +119,16 @@ module kq_sincos
   // Stage 3: rounding, clamp and quadrant sign
   // ===========================================================================
 
-  // The base already carries the quadrant sign, so the rounded correction is
+  // The table value already carries the quadrant sign, so the rounded correction is
   // added or subtracted in one adder. Subtraction inverts the shifted product
   // and uses the inverted rounding bit as carry in, which keeps rnd() exact.
   function automatic logic signed [SincosWidth-1:0] corrected(
-      input logic signed [SincosWidth-1:0] base, input logic signed [ProductWidth-1:0] product,
+      input logic signed [SincosWidth-1:0] value, input logic signed [ProductWidth-1:0] product,
       input logic subtract);
     logic signed [SumWidth-1:0] correction;
     logic signed [SumWidth-1:0] sum;
     correction = SumWidth'($signed(product[ProductWidth-1:RoundShift]));
-    sum = SumWidth'(base) + (subtract ? ~correction : correction) +
+    sum = SumWidth'(value) + (subtract ? ~correction : correction) +
         SumWidth'(product[RoundShift-1] ^ subtract);
     if (sum > Peak) begin
       return SincosWidth'(Peak);
