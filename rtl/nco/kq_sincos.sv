@@ -18,13 +18,13 @@ module kq_sincos
   localparam int SlopeWidth = 13;
   localparam int ProductWidth = SlopeWidth + 1 + ResidualWidth;
   localparam int RoundShift = 14;
-  localparam int SumWidth = SincosWidth + 1;
+  localparam int CorrectedWidth = SincosWidth + 1;
 
   localparam int QuadrantLsb = PhaseWidth - 2;
   localparam int IndexLsb = QuadrantLsb - IndexWidth;
   localparam int ResidualLsb = IndexLsb - ResidualWidth;
 
-  localparam logic signed [SumWidth-1:0] Peak = SumWidth'((1 << ValueWidth) - 1);
+  localparam logic signed [CorrectedWidth-1:0] Peak = CorrectedWidth'((1 << ValueWidth) - 1);
 
   logic        [   IndexWidth-1:0] index;
   logic signed [ResidualWidth-1:0] residual;
@@ -125,11 +125,11 @@ module kq_sincos
   function automatic logic signed [SincosWidth-1:0] corrected(
       input logic signed [SincosWidth-1:0] value, input logic signed [ProductWidth-1:0] product,
       input logic subtract);
-    logic signed [SumWidth-1:0] correction;
-    logic signed [SumWidth-1:0] sum;
-    correction = SumWidth'($signed(product[ProductWidth-1:RoundShift]));
-    sum = SumWidth'(value) + (subtract ? ~correction : correction) +
-        SumWidth'(product[RoundShift-1] ^ subtract);
+    logic signed [CorrectedWidth-1:0] correction;
+    logic signed [CorrectedWidth-1:0] sum;
+    correction = CorrectedWidth'($signed(product[ProductWidth-1:RoundShift]));
+    sum = CorrectedWidth'(value) + (subtract ? ~correction : correction) +
+        CorrectedWidth'(product[RoundShift-1] ^ subtract);
     if (sum > Peak) begin
       return SincosWidth'(Peak);
     end
