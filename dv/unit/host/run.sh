@@ -1,0 +1,39 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : build a host interface testbench and run its seeds
+# =============================================================================
+# Usage: dv/unit/host/run.sh BENCH SEED...  (from the repository root)
+# BUILD_ROOT moves the build folder. Exit status 3 means the bench did not build.
+
+set -uo pipefail
+
+bench=$1
+shift
+build=${BUILD_ROOT:-build/unit/host}/$bench
+
+# Build
+mkdir -p "$build"
+if ! verilator --binary --timing --assert \
+  --x-initial unique --x-assign unique -j 2 \
+  --Mdir "$build" --top-module "$bench" \
+  -f dv/unit/host/kq_host_tb.f "dv/unit/host/$bench.sv" \
+  >"$build/build.log" 2>&1; then
+  cat "$build/build.log"
+  echo "FAIL $bench: build"
+  exit 3
+fi
+
+# Seeds
+failed=0
+for seed in "$@"; do
+  echo "seed $seed"
+  if ! "$build/V$bench" +verilator+rand+reset+2 "+verilator+seed+$seed"; then
+    failed=$((failed + 1))
+  fi
+done
+
+if [ $# -eq 0 ] || [ $failed -ne 0 ]; then
+  echo "FAIL $bench: $failed of $# seeds failed"
+  exit 1
+fi
+echo "PASS $bench: $# seeds"
