@@ -7,7 +7,8 @@ module kq_ch_regs_chk
 #(
     parameter int ClipWidth = RegDataWidth,
 
-    localparam int ClipCountWidth = $clog2(Lanes + 1)
+    localparam int ClipCountWidth = $clog2(Lanes + 1),
+    localparam int RuleStepWidth  = 16
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -32,10 +33,19 @@ module kq_ch_regs_chk
     input logic      [ClipCountWidth-1:0] clip_i_count,
     input logic      [ClipCountWidth-1:0] clip_q_count,
     input logic      [     ClipWidth-1:0] clip_i,
-    input logic      [     ClipWidth-1:0] clip_q
+    input logic      [     ClipWidth-1:0] clip_q,
+
+    input logic [NumFrames-1:0]                     rule_enable,
+    input logic [NumFrames-1:0]                     rule_polarity,
+    input logic [NumFrames-1:0][ResultBitWidth-1:0] rule_bit,
+    input logic [NumFrames-1:0][ RuleStepWidth-1:0] rule_step
 );
 
   localparam int CtrlBankBit = 1;
+
+  // one rule word per frame from 0x40
+  localparam logic [7:0] RegChRule = 8'h40;
+  localparam logic [7:0] RegChRuleEnd = RegChRule + 8'(4 * NumFrames);
 
   logic [7:0] offset;
   logic known;
@@ -47,6 +57,8 @@ module kq_ch_regs_chk
   logic [ClipWidth-1:0] clip_i_model;
   logic [ClipWidth-1:0] clip_q_model;
   logic model_valid;
+  logic rule_write;
+  logic [$bits(rule_enable)+$bits(rule_polarity)+$bits(rule_bit)+$bits(rule_step)-1:0] rules;
 
   assign offset = {addr, 2'b00};
 
@@ -55,13 +67,15 @@ module kq_ch_regs_chk
       RegChCtrl, RegChCmd, RegChStatus, RegChSkew, RegChSlew, RegChTimeout, RegChViolation,
       RegChClipI, RegChClipQ, RegChPc:
       known = 1'b1;
-      default: known = 1'b0;
+      default: known = (offset >= RegChRule) && (offset < RegChRuleEnd);
     endcase
   end
 
   assign locked_settings = {dc_mode, skew, slew};
   assign settings = {locked_settings, default_timeout};
   assign pulses = {stop, arm, disarm, bank_write};
+  assign rules = {rule_enable, rule_polarity, rule_bit, rule_step};
+  assign rule_write = valid && write && (offset >= RegChRule) && (offset < RegChRuleEnd);
   assign bank_change = (wdata[CtrlBankBit] != active_bank);
   assign settings_write = valid && write &&
       (offset == RegChCtrl || offset == RegChSkew || offset == RegChSlew);
@@ -130,6 +144,10 @@ module kq_ch_regs_chk
                    |=> error && error_code == ERR_REG_VALUE)
   else $error("kq_ch_regs_chk: zero timeout accepted");
 
+  a_rule_free :
+  assert property (rule_write |=> ack && !error)
+  else $error("kq_ch_regs_chk: feedback rule write refused");
+
   a_timeout_nonzero :
   assert property (default_timeout != '0)
   else $error("kq_ch_regs_chk: default timeout is zero");
@@ -145,6 +163,10 @@ module kq_ch_regs_chk
   a_settings_held :
   assert property ($past(rst_n) && $past(busy) |-> $stable(locked_settings) && !bank_write)
   else $error("kq_ch_regs_chk: setting changed while busy");
+
+  a_rules_held :
+  assert property ($past(rst_n) && !$past(rule_write) |-> $stable(rules))
+  else $error("kq_ch_regs_chk: feedback rules changed without a rule write");
 
   // ===========================================================================
   // Clip counters
@@ -186,5 +208,9 @@ bind kq_ch_regs kq_ch_regs_chk #(
     .clip_i_count   (clip_i_count),
     .clip_q_count   (clip_q_count),
     .clip_i         (clip_i),
-    .clip_q         (clip_q)
+    .clip_q         (clip_q),
+    .rule_enable    (rule_enable),
+    .rule_polarity  (rule_polarity),
+    .rule_bit       (rule_bit),
+    .rule_step      (rule_step)
 );

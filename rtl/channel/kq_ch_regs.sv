@@ -7,7 +7,9 @@ module kq_ch_regs
 #(
     parameter int ClipWidth = RegDataWidth,
 
-    localparam int ClipCountWidth = $clog2(Lanes + 1)
+    localparam int ClipCountWidth = $clog2(Lanes + 1),
+    localparam int RuleStepLsb = 16,
+    localparam int RuleStepWidth = RegDataWidth - RuleStepLsb
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,7 +41,13 @@ module kq_ch_regs
     output logic [     SlewWidth-1:0] slew,
     output logic [     SkewWidth-1:0] skew,
     input  logic [ClipCountWidth-1:0] clip_i_count,
-    input  logic [ClipCountWidth-1:0] clip_q_count
+    input  logic [ClipCountWidth-1:0] clip_q_count,
+
+    // feedback rules of the NCO frames
+    output logic [NumFrames-1:0]                     rule_enable,
+    output logic [NumFrames-1:0]                     rule_polarity,
+    output logic [NumFrames-1:0][ResultBitWidth-1:0] rule_bit,
+    output logic [NumFrames-1:0][ RuleStepWidth-1:0] rule_step
 );
 
   // ===========================================================================
@@ -63,6 +71,10 @@ module kq_ch_regs
   localparam int ViolationLateBit = 0;
   localparam int ViolationInvalidBit = 1;
 
+  localparam int RuleEnableBit = 0;
+  localparam int RulePolarityBit = 1;
+  localparam int RuleBitLsb = 2;
+
   localparam int OffsetLsb = 2;
   localparam int OffsetMsb = 7;
 
@@ -81,6 +93,10 @@ module kq_ch_regs
   localparam offset_t OffsetClipQ = RegChClipQ[OffsetMsb:OffsetLsb];
   localparam offset_t OffsetPc = RegChPc[OffsetMsb:OffsetLsb];
 
+  // one rule word per frame from 0x40
+  localparam logic [7:0] RegChRule = 8'h40;
+  localparam offset_t OffsetRule = RegChRule[OffsetMsb:OffsetLsb];
+
   offset_t offset;
   logic decoded;
   logic locked;
@@ -90,6 +106,8 @@ module kq_ch_regs
   logic ctrl_write;
   logic cmd_write;
   logic violation_write;
+  logic rule_access;
+  logic [FrameIdWidth-1:0] rule_frame;
   logic [RegDataWidth-1:0] read_value;
 
   logic late_flag;
@@ -112,13 +130,15 @@ module kq_ch_regs
   // ===========================================================================
 
   assign offset = regs.addr[OffsetMsb:OffsetLsb];
+  assign rule_access = (offset >> FrameIdWidth) == (OffsetRule >> FrameIdWidth);
+  assign rule_frame = offset[FrameIdWidth-1:0];
 
   always_comb begin
     case (offset)
       OffsetCtrl, OffsetCmd, OffsetStatus, OffsetSkew, OffsetSlew, OffsetTimeout,
       OffsetViolation, OffsetClipI, OffsetClipQ, OffsetPc:
       decoded = regs.valid;
-      default: decoded = 1'b0;
+      default: decoded = regs.valid && rule_access;
     endcase
   end
 
@@ -157,6 +177,24 @@ module kq_ch_regs
         OffsetTimeout: default_timeout <= regs.wdata[TimeoutWidth-1:0];
         default:       ;
       endcase
+    end
+  end
+
+  // ===========================================================================
+  // Feedback rules
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rule_enable   <= '0;
+      rule_polarity <= '0;
+      rule_bit      <= '0;
+      rule_step     <= '0;
+    end else if (write_ok && rule_access) begin
+      rule_enable[rule_frame]   <= regs.wdata[RuleEnableBit];
+      rule_polarity[rule_frame] <= regs.wdata[RulePolarityBit];
+      rule_bit[rule_frame]      <= regs.wdata[RuleBitLsb+:ResultBitWidth];
+      rule_step[rule_frame]     <= regs.wdata[RuleStepLsb+:RuleStepWidth];
     end
   end
 
@@ -238,7 +276,14 @@ module kq_ch_regs
       OffsetClipI: read_value[ClipWidth-1:0] = clip_i;
       OffsetClipQ: read_value[ClipWidth-1:0] = clip_q;
       OffsetPc: read_value[ProgAddrWidth-1:0] = pc;
-      default: read_value = '0;
+      default: begin
+        if (rule_access) begin
+          read_value[RuleEnableBit]              = rule_enable[rule_frame];
+          read_value[RulePolarityBit]            = rule_polarity[rule_frame];
+          read_value[RuleBitLsb+:ResultBitWidth] = rule_bit[rule_frame];
+          read_value[RuleStepLsb+:RuleStepWidth] = rule_step[rule_frame];
+        end
+      end
     endcase
   end
 

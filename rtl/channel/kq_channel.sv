@@ -26,6 +26,7 @@ module kq_channel
 );
 
   localparam int ClipCountWidth = $clog2(Lanes + 1);
+  localparam int RuleStepWidth = 16;
 
   kq_instr_if instr_bus ();
   kq_ctrl_if ctrl_bus ();
@@ -67,12 +68,11 @@ module kq_channel
   logic      [ClipCountWidth-1:0] clip_i_count;
   logic      [ClipCountWidth-1:0] clip_q_count;
 
-  // The feedback rules, the start markers and the phasor mask have no user in
-  // this release.
+  // The start markers and the phasor mask have no user in this release.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                           unused_signals;
   assign unused_signals = ^{
-      outcome.delivered, ctrl_bus.ctrl.start, ctrl_bus.ctrl.run_start, phasor.zero, phasor.clear
+      ctrl_bus.ctrl.start, ctrl_bus.ctrl.run_start, phasor.zero, phasor.clear
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -151,11 +151,21 @@ module kq_channel
   // Pulse path
   // ===========================================================================
 
+  logic [NumFrames-1:0]                     rule_enable;
+  logic [NumFrames-1:0]                     rule_polarity;
+  logic [NumFrames-1:0][ResultBitWidth-1:0] rule_bit;
+  logic [NumFrames-1:0][ RuleStepWidth-1:0] rule_step;
+
   kq_nco u_nco (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .ctrl  (ctrl_bus),
-      .phasor(phasor)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ctrl         (ctrl_bus),
+      .outcome      (outcome),
+      .rule_enable  (rule_enable),
+      .rule_polarity(rule_polarity),
+      .rule_bit     (rule_bit),
+      .rule_step    (rule_step),
+      .phasor       (phasor)
   );
 
   kq_env u_env (
@@ -208,7 +218,11 @@ module kq_channel
       .slew            (slew),
       .skew            (skew),
       .clip_i_count    (clip_i_count),
-      .clip_q_count    (clip_q_count)
+      .clip_q_count    (clip_q_count),
+      .rule_enable     (rule_enable),
+      .rule_polarity   (rule_polarity),
+      .rule_bit        (rule_bit),
+      .rule_step       (rule_step)
   );
 
 endmodule

@@ -5,6 +5,7 @@
 interface kq_outcome_if;
   import kq_pkg::*;
 
+  // every field runs one cycle ahead of the outcome register
   logic [NumResultBits-1:0] value;
   logic [NumResultBits-1:0] valid;
   logic [NumResultBits-1:0] invalid;

@@ -4,17 +4,30 @@
 
 module kq_nco
   import kq_pkg::*;
-(
-    input logic           clk,
-    input logic           rst_n,
-          kq_ctrl_if.sink ctrl,
-          kq_iq_if.source phasor
+#(
+    localparam int RuleShift = 16,
+    localparam int RuleStepWidth = PhaseWidth - RuleShift
+) (
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+          kq_ctrl_if.sink                                           ctrl,
+          kq_outcome_if.channel                                     outcome,
+    input logic                 [NumFrames-1:0]                     rule_enable,
+    input logic                 [NumFrames-1:0]                     rule_polarity,
+    input logic                 [NumFrames-1:0][ResultBitWidth-1:0] rule_bit,
+    input logic                 [NumFrames-1:0][ RuleStepWidth-1:0] rule_step,
+          kq_iq_if.source                                           phasor
 );
 
   localparam int IncShift = PhaseWidth - FreqWidth;
   localparam int AdvanceShift = IncShift + $clog2(Lanes);
 
   typedef logic [FreqWidth-1:0] freq_t;
+
+  typedef struct packed {
+    phase_t sum;
+    phase_t carry;
+  } carry_save_t;
 
   // frame state
   phase_t acc          [NumFrames];
@@ -26,14 +39,11 @@ module kq_nco
   freq_t  freq_kept    [NumFrames];
   phase_t off_kept     [NumFrames];
   freq_t  freq_now     [NumFrames];
+  phase_t off_now      [NumFrames];
   phase_t off_selected;
-  phase_t off_stepped;
-  phase_t off_updated;
   phase_t base_acc;
   phase_t base_off;
   phase_t base_step;
-  phase_t base_sum;
-  phase_t base_carry;
   phase_t inc_now;
 
   // pipeline
@@ -59,10 +69,53 @@ module kq_nco
     end
   end
 
-  // offset of the current frame
-  assign off_selected = off_kept[ctrl.ctrl.frame];
-  assign off_stepped  = off_selected + ctrl.ctrl.phase;
-  assign off_updated  = ctrl.ctrl.phase_add ? off_stepped : ctrl.ctrl.phase;
+  // ===========================================================================
+  // Feedback rules
+  // ===========================================================================
+
+  logic   [NumResultBits-1:0]                    delivered_valid;
+  logic   [    NumFrames-1:0]                    rule_hit;
+  logic   [    NumFrames-1:0][RuleStepWidth-1:0] rule_due;
+  phase_t                                        rule_add        [NumFrames];
+
+  // The view shows the deliveries of the next cycle, so the hits are taken
+  // here and their steps are registered for the delivery cycle.
+  assign delivered_valid = outcome.delivered & outcome.valid & ~outcome.invalid;
+
+  for (genvar f = 0; f < NumFrames; f++) begin : g_rule
+    assign rule_hit[f] = rule_enable[f] && delivered_valid[rule_bit[f]] &&
+        (outcome.value[rule_bit[f]] == rule_polarity[f]);
+    assign rule_add[f] = {rule_due[f], RuleShift'(0)};
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rule_due <= '0;
+    end else begin
+      for (int f = 0; f < NumFrames; f++) begin
+        rule_due[f] <= rule_hit[f] ? rule_step[f] : '0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage 1: frame update
+  // ===========================================================================
+
+  // STP first, then the rule step, in one carry-save row and one adder
+  always_comb begin
+    for (int f = 0; f < NumFrames; f++) begin
+      logic        stepped;
+      phase_t      kept;
+      phase_t      phase;
+      carry_save_t row;
+      stepped    = ctrl.ctrl.phase_upd && (ctrl.ctrl.frame == FrameIdWidth'(f));
+      kept       = (stepped && !ctrl.ctrl.phase_add) ? '0 : off_kept[f];
+      phase      = stepped ? ctrl.ctrl.phase : '0;
+      row        = carry_save(kept, phase, rule_add[f]);
+      off_now[f] = row.sum + row.carry;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -75,10 +128,7 @@ module kq_nco
       for (int f = 0; f < NumFrames; f++) begin
         acc[f]  <= acc_start[f] + (phase_t'(freq_now[f]) << AdvanceShift);
         freq[f] <= freq_now[f];
-        off[f]  <= off_kept[f];
-      end
-      if (ctrl.ctrl.phase_upd) begin
-        off[ctrl.ctrl.frame] <= off_updated;
+        off[f]  <= off_now[f];
       end
     end
   end
@@ -87,21 +137,21 @@ module kq_nco
   // Stage 1: base phase and increments
   // ===========================================================================
 
+  assign off_selected = off_kept[ctrl.ctrl.frame];
   assign base_acc = acc_start[ctrl.ctrl.frame];
   assign base_off = (ctrl.ctrl.phase_upd && !ctrl.ctrl.phase_add) ? '0 : off_selected;
   assign base_step = ctrl.ctrl.phase_upd ? ctrl.ctrl.phase : '0;
 
-  // acc + off + step is summed as carry-save plus one adder. A chained
-  // off update and base add would put two carry chains in this stage.
-  assign base_sum = base_acc ^ base_off ^ base_step;
-  assign base_carry = {
-    (base_acc[PhaseWidth-2:0] & base_off[PhaseWidth-2:0])
-        | (base_acc[PhaseWidth-2:0] & base_step[PhaseWidth-2:0])
-        | (base_off[PhaseWidth-2:0] & base_step[PhaseWidth-2:0]),
-    1'b0
-  };
+  // acc + off + step + rule is summed as two carry-save rows plus one adder.
+  // A chained off update and base add would put two carry chains in this
+  // stage.
+  carry_save_t base_row;
+  carry_save_t base_rule_row;
 
-  assign inc_now = phase_t'(freq_now[ctrl.ctrl.frame]) << IncShift;
+  assign base_row      = carry_save(base_acc, base_off, base_step);
+  assign base_rule_row = carry_save(base_row.sum, base_row.carry, rule_add[ctrl.ctrl.frame]);
+
+  assign inc_now       = phase_t'(freq_now[ctrl.ctrl.frame]) << IncShift;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -109,7 +159,7 @@ module kq_nco
       inc        <= '0;
       inc_triple <= '0;
     end else begin
-      base       <= base_sum + base_carry;
+      base       <= base_rule_row.sum + base_rule_row.carry;
       inc        <= inc_now;
       inc_triple <= inc_now + (inc_now << 1);
     end
@@ -148,5 +198,20 @@ module kq_nco
 
   assign phasor.zero  = 1'b0;
   assign phasor.clear = 1'b0;
+
+  // ===========================================================================
+  // Functions
+  // ===========================================================================
+
+  function automatic carry_save_t carry_save(phase_t a, phase_t b, phase_t c);
+    carry_save_t row;
+    row.sum = a ^ b ^ c;
+    row.carry = {
+      (a[PhaseWidth-2:0] & b[PhaseWidth-2:0]) | (a[PhaseWidth-2:0] & c[PhaseWidth-2:0])
+          | (b[PhaseWidth-2:0] & c[PhaseWidth-2:0]),
+      1'b0
+    };
+    return row;
+  endfunction
 
 endmodule

@@ -29,8 +29,14 @@ module kq_ch_regs_tb;
   localparam int MinLocked = 2000;
   localparam int MinValueErrors = 300;
   localparam int MinSaturated = 1000;
+  localparam int MinRuleWrites = 5000;
 
-  localparam int NumOffsets = 10;
+  // feedback rule of frame f at RegChRule + 4 f
+  localparam logic [7:0] RegChRule = 8'h40;
+  localparam logic [31:0] RuleMask = 32'hffff_007f;
+  localparam int RuleStepWidth = 16;
+
+  localparam int NumOffsets = 14;
   localparam logic [7:0] Offsets[NumOffsets] = '{
       RegChCtrl,
       RegChCmd,
@@ -41,50 +47,58 @@ module kq_ch_regs_tb;
       RegChViolation,
       RegChClipI,
       RegChClipQ,
-      RegChPc
+      RegChPc,
+      RegChRule,
+      RegChRule + 8'h04,
+      RegChRule + 8'h08,
+      RegChRule + 8'h0c
   };
 
-  logic                           clk;
-  logic                           rst_n;
-  int                             cycle;
-  int                             errors;
+  logic                                               clk;
+  logic                                               rst_n;
+  int                                                 cycle;
+  int                                                 errors;
 
   // ===========================================================================
   // Devices under test
   // ===========================================================================
 
   // shared inputs
-  logic                           valid;
-  logic                           write;
-  logic      [  RegAddrWidth-1:0] addr;
-  logic      [  RegDataWidth-1:0] wdata;
-  logic                           active_bank;
-  logic                           armed;
-  logic                           swap_ready;
-  ch_state_e                      state;
-  err_code_e                      halt_code;
-  logic      [ ProgAddrWidth-1:0] halt_addr;
-  logic      [ ProgAddrWidth-1:0] pc;
-  logic                           busy;
-  logic                           late_flag_set;
-  logic                           invalid_flag_set;
-  logic      [ClipCountWidth-1:0] clip_i_count;
-  logic      [ClipCountWidth-1:0] clip_q_count;
+  logic                                               valid;
+  logic                                               write;
+  logic      [  RegAddrWidth-1:0]                     addr;
+  logic      [  RegDataWidth-1:0]                     wdata;
+  logic                                               active_bank;
+  logic                                               armed;
+  logic                                               swap_ready;
+  ch_state_e                                          state;
+  err_code_e                                          halt_code;
+  logic      [ ProgAddrWidth-1:0]                     halt_addr;
+  logic      [ ProgAddrWidth-1:0]                     pc;
+  logic                                               busy;
+  logic                                               late_flag_set;
+  logic                                               invalid_flag_set;
+  logic      [ClipCountWidth-1:0]                     clip_i_count;
+  logic      [ClipCountWidth-1:0]                     clip_q_count;
 
   // outputs per instance
-  logic                           ack              [Duts];
-  logic                           error            [Duts];
-  err_code_e                      error_code       [Duts];
-  logic      [  RegDataWidth-1:0] rdata            [Duts];
-  logic                           bank_write       [Duts];
-  logic                           bank_value       [Duts];
-  logic                           arm              [Duts];
-  logic                           disarm           [Duts];
-  logic                           stop             [Duts];
-  logic      [  TimeoutWidth-1:0] default_timeout  [Duts];
-  logic                           dc_mode          [Duts];
-  logic      [     SlewWidth-1:0] slew             [Duts];
-  logic      [     SkewWidth-1:0] skew             [Duts];
+  logic                                               ack              [Duts];
+  logic                                               error            [Duts];
+  err_code_e                                          error_code       [Duts];
+  logic      [  RegDataWidth-1:0]                     rdata            [Duts];
+  logic                                               bank_write       [Duts];
+  logic                                               bank_value       [Duts];
+  logic                                               arm              [Duts];
+  logic                                               disarm           [Duts];
+  logic                                               stop             [Duts];
+  logic      [  TimeoutWidth-1:0]                     default_timeout  [Duts];
+  logic                                               dc_mode          [Duts];
+  logic      [     SlewWidth-1:0]                     slew             [Duts];
+  logic      [     SkewWidth-1:0]                     skew             [Duts];
+  logic      [     NumFrames-1:0]                     rule_enable      [Duts];
+  logic      [     NumFrames-1:0]                     rule_polarity    [Duts];
+  logic      [     NumFrames-1:0][ResultBitWidth-1:0] rule_bit         [Duts];
+  logic      [     NumFrames-1:0][ RuleStepWidth-1:0] rule_step        [Duts];
 
   for (genvar dut = 0; dut < Duts; dut++) begin : g_dut
     kq_reg_if regs ();
@@ -125,7 +139,11 @@ module kq_ch_regs_tb;
         .slew            (slew[dut]),
         .skew            (skew[dut]),
         .clip_i_count    (clip_i_count),
-        .clip_q_count    (clip_q_count)
+        .clip_q_count    (clip_q_count),
+        .rule_enable     (rule_enable[dut]),
+        .rule_polarity   (rule_polarity[dut]),
+        .rule_bit        (rule_bit[dut]),
+        .rule_step       (rule_step[dut])
     );
   end
 
@@ -142,6 +160,7 @@ module kq_ch_regs_tb;
     logic                    invalid;
     logic [31:0]             clip_i[Duts];
     logic [31:0]             clip_q[Duts];
+    logic [31:0]             rule[NumFrames];
   } model_t;
 
   typedef struct {
@@ -163,6 +182,7 @@ module kq_ch_regs_tb;
   int        locked_count;
   int        value_count;
   int        saturated_count;
+  int        rule_count;
 
   function automatic model_t reset_model();
     model_t value;
@@ -176,6 +196,7 @@ module kq_ch_regs_tb;
       value.clip_i[dut] = '0;
       value.clip_q[dut] = '0;
     end
+    value.rule = '{default: '0};
     return value;
   endfunction
 
@@ -202,9 +223,13 @@ module kq_ch_regs_tb;
       RegChClipI: value = clip_i;
       RegChClipQ: value = clip_q;
       RegChPc: value = {22'd0, pc};
-      default: value = '0;
+      default: value = is_rule(offset) ? model.rule[offset[3:2]] : '0;
     endcase
     return value;
+  endfunction
+
+  function automatic bit is_rule(logic [7:0] offset);
+    return offset >= RegChRule && offset < RegChRule + 8'(4 * NumFrames);
   endfunction
 
   // Expected response and state after the request of the current cycle
@@ -258,7 +283,12 @@ module kq_ch_regs_tb;
         end
         RegChClipI: next.clip_i = '{default: '0};
         RegChClipQ: next.clip_q = '{default: '0};
-        default: ;
+        default: begin
+          if (is_rule(offset)) begin
+            next.rule[offset[3:2]] = wdata & RuleMask;
+            rule_count++;
+          end
+        end
       endcase
     end
     next.late    = next.late || late_flag_set;
@@ -319,6 +349,15 @@ module kq_ch_regs_tb;
                  model.skew, model.slew, model.timeout);
         errors++;
       end
+      for (int f = 0; f < NumFrames; f++) begin
+        if ({rule_step[dut][f], 9'd0, rule_bit[dut][f], rule_polarity[dut][f],
+             rule_enable[dut][f]} !== model.rule[f]) begin
+          $display("FAIL cycle %0d dut %0d: frame %0d rule %b %b %0d %h, expected %h", cycle, dut,
+                   f, rule_enable[dut][f], rule_polarity[dut][f], rule_bit[dut][f],
+                   rule_step[dut][f], model.rule[f]);
+          errors++;
+        end
+      end
     end
   endtask
 
@@ -374,6 +413,7 @@ module kq_ch_regs_tb;
     locked_count    = 0;
     value_count     = 0;
     saturated_count = 0;
+    rule_count      = 0;
     bank_due        = -1;
     bank_next       = 1'b0;
     quiet_until     = 0;
@@ -401,10 +441,10 @@ module kq_ch_regs_tb;
     end
 
     if (locked_count < MinLocked || value_count < MinValueErrors ||
-        saturated_count < MinSaturated) begin
+        saturated_count < MinSaturated || rule_count < MinRuleWrites) begin
       $display(
-          "FAIL kq_ch_regs_tb: too little coverage (%0d locked, %0d zero timeouts, %0d saturated)",
-          locked_count, value_count, saturated_count);
+          "FAIL kq_ch_regs_tb: coverage %0d locked, %0d zero timeouts, %0d saturated, %0d rules",
+          locked_count, value_count, saturated_count, rule_count);
       errors++;
     end
 

@@ -13,15 +13,29 @@ module kq_nco_tb;
   ctrl_t word;
 
   kq_ctrl_if ctrl_bus ();
+  kq_outcome_if outcome_bus ();
   kq_iq_if #(.Width(SincosWidth)) phasor_bus ();
 
-  assign ctrl_bus.ctrl = word;
+  assign ctrl_bus.ctrl             = word;
+
+  // nothing delivered, every rule off
+  assign outcome_bus.value         = '0;
+  assign outcome_bus.valid         = '0;
+  assign outcome_bus.invalid       = '0;
+  assign outcome_bus.pending       = '0;
+  assign outcome_bus.default_value = '0;
+  assign outcome_bus.delivered     = '0;
 
   kq_nco u_nco (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .ctrl  (ctrl_bus),
-      .phasor(phasor_bus)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ctrl         (ctrl_bus),
+      .outcome      (outcome_bus),
+      .rule_enable  ('0),
+      .rule_polarity('0),
+      .rule_bit     ('0),
+      .rule_step    ('0),
+      .phasor       (phasor_bus)
   );
 
   // ===========================================================================
