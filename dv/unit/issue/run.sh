@@ -1,0 +1,38 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : build the issue engine testbench and run its seeds
+# =============================================================================
+# Usage: dv/unit/issue/run.sh SEED...  (from the repository root)
+# Exit status 3 means the bench did not build.
+
+set -uo pipefail
+
+bench=kq_issue_tb
+build=${BUILD_DIR:-build/unit/issue}
+
+# Build. Lint has its own target, so warnings do not stop this build.
+mkdir -p "$build"
+if ! verilator --binary --timing --assert -Wall -Wno-fatal \
+  --x-initial unique --x-assign unique -j 2 \
+  --Mdir "$build" --top-module "$bench" \
+  dv/unit/issue/kq_issue_tb.vlt -f dv/unit/issue/kq_issue_tb.f "dv/unit/issue/$bench.sv" \
+  >"$build/build.log" 2>&1; then
+  cat "$build/build.log"
+  echo "FAIL $bench: build"
+  exit 3
+fi
+
+# Seeds
+failed=0
+for seed in "$@"; do
+  echo "seed $seed"
+  if ! "$build/V$bench" +verilator+rand+reset+2 "+verilator+seed+$seed"; then
+    failed=$((failed + 1))
+  fi
+done
+
+if [ $# -eq 0 ] || [ $failed -ne 0 ]; then
+  echo "FAIL $bench: $failed of $# seeds failed"
+  exit 1
+fi
+echo "PASS $bench: $# seeds"
