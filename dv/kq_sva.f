@@ -1,0 +1,15 @@
+dv/sva/kq_fifo_chk.sv
+dv/sva/kq_prog_fetch_chk.sv
+dv/sva/kq_decode_chk.sv
+dv/sva/kq_issue_chk.sv
+dv/sva/kq_barrier_chk.sv
+dv/sva/kq_nco_chk.sv
+dv/sva/kq_env_chk.sv
+dv/sva/kq_env_mem_chk.sv
+dv/sva/kq_cond_chk.sv
+dv/sva/kq_ch_regs_chk.sv
+dv/sva/kq_host_regs_chk.sv
+dv/sva/kq_mem_port_chk.sv
+dv/sva/kq_timebase_chk.sv
+dv/sva/kq_trigger_chk.sv
+dv/sva/kq_errlog_chk.sv

@@ -1,0 +1,42 @@
+rtl/common/kq_pkg.sv
+rtl/common/kq_reg_if.sv
+rtl/common/kq_mem_if.sv
+rtl/common/kq_instr_if.sv
+rtl/common/kq_ctrl_if.sv
+rtl/common/kq_iq_if.sv
+rtl/common/kq_env_if.sv
+rtl/common/kq_start_if.sv
+rtl/common/kq_run_if.sv
+rtl/common/kq_trig_if.sv
+rtl/common/kq_bar_if.sv
+rtl/common/kq_rdo_if.sv
+rtl/common/kq_result_if.sv
+rtl/common/kq_window_if.sv
+rtl/common/kq_outcome_if.sv
+rtl/common/kq_err_if.sv
+rtl/common/kq_sync2.sv
+rtl/common/kq_fifo.sv
+rtl/common/kq_ram_sp.sv
+rtl/common/kq_ram_1r1w.sv
+rtl/fetch/kq_prog_fetch.sv
+rtl/fetch/kq_decode.sv
+rtl/issue/kq_issue.sv
+rtl/issue/kq_barrier.sv
+rtl/nco/kq_sincos_rom.sv
+rtl/nco/kq_sincos.sv
+rtl/nco/kq_nco.sv
+rtl/env/kq_env.sv
+rtl/env/kq_env_mem.sv
+rtl/cond/kq_skew.sv
+rtl/cond/kq_cond.sv
+rtl/channel/kq_ch_regs.sv
+rtl/channel/kq_channel.sv
+rtl/host/kq_host_regs.sv
+rtl/host/kq_reg_xbar.sv
+rtl/host/kq_mem_beat.sv
+rtl/host/kq_mem_gather.sv
+rtl/host/kq_mem_port.sv
+rtl/periph/kq_timebase.sv
+rtl/periph/kq_trigger.sv
+rtl/periph/kq_errlog.sv
+rtl/top/kq_top.sv

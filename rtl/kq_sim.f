@@ -1,0 +1,3 @@
+-f rtl/kq_rtl.f
+rtl/models/fakeram7_256x256.sv
+rtl/models/fakeregfile_64x64.sv

@@ -1,0 +1,317 @@
+// =============================================================================
+// kq_top.sv : Kembs-QCU sequencer top level
+// =============================================================================
+
+module kq_top
+  import kq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // AXI4-Lite register port
+    input  logic [  RegAddrWidth-1:0] s_axil_awaddr,
+    input  logic                      s_axil_awvalid,
+    output logic                      s_axil_awready,
+    input  logic [  RegDataWidth-1:0] s_axil_wdata,
+    input  logic [RegDataWidth/8-1:0] s_axil_wstrb,
+    input  logic                      s_axil_wvalid,
+    output logic                      s_axil_wready,
+    output logic [               1:0] s_axil_bresp,
+    output logic                      s_axil_bvalid,
+    input  logic                      s_axil_bready,
+    input  logic [  RegAddrWidth-1:0] s_axil_araddr,
+    input  logic                      s_axil_arvalid,
+    output logic                      s_axil_arready,
+    output logic [  RegDataWidth-1:0] s_axil_rdata,
+    output logic [               1:0] s_axil_rresp,
+    output logic                      s_axil_rvalid,
+    input  logic                      s_axil_rready,
+
+    // AXI4 memory port
+    input  logic [    AxiIdWidth-1:0] s_axi_awid,
+    input  logic [  MemAddrWidth-1:0] s_axi_awaddr,
+    input  logic [               7:0] s_axi_awlen,
+    input  logic [               2:0] s_axi_awsize,
+    input  logic [               1:0] s_axi_awburst,
+    input  logic                      s_axi_awvalid,
+    output logic                      s_axi_awready,
+    input  logic [  MemDataWidth-1:0] s_axi_wdata,
+    input  logic [MemDataWidth/8-1:0] s_axi_wstrb,
+    input  logic                      s_axi_wlast,
+    input  logic                      s_axi_wvalid,
+    output logic                      s_axi_wready,
+    output logic [    AxiIdWidth-1:0] s_axi_bid,
+    output logic [               1:0] s_axi_bresp,
+    output logic                      s_axi_bvalid,
+    input  logic                      s_axi_bready,
+    input  logic [    AxiIdWidth-1:0] s_axi_arid,
+    input  logic [  MemAddrWidth-1:0] s_axi_araddr,
+    input  logic [               7:0] s_axi_arlen,
+    input  logic [               2:0] s_axi_arsize,
+    input  logic [               1:0] s_axi_arburst,
+    input  logic                      s_axi_arvalid,
+    output logic                      s_axi_arready,
+    output logic [    AxiIdWidth-1:0] s_axi_rid,
+    output logic [  MemDataWidth-1:0] s_axi_rdata,
+    output logic [               1:0] s_axi_rresp,
+    output logic                      s_axi_rlast,
+    output logic                      s_axi_rvalid,
+    input  logic                      s_axi_rready,
+
+    // AXI4 capture master, write only
+    output logic [    AxiIdWidth-1:0] m_axi_awid,
+    output logic [  CapAddrWidth-1:0] m_axi_awaddr,
+    output logic [               7:0] m_axi_awlen,
+    output logic [               2:0] m_axi_awsize,
+    output logic [               1:0] m_axi_awburst,
+    output logic [               3:0] m_axi_awcache,
+    output logic [               2:0] m_axi_awprot,
+    output logic                      m_axi_awvalid,
+    input  logic                      m_axi_awready,
+    output logic [  CapDataWidth-1:0] m_axi_wdata,
+    output logic [CapDataWidth/8-1:0] m_axi_wstrb,
+    output logic                      m_axi_wlast,
+    output logic                      m_axi_wvalid,
+    input  logic                      m_axi_wready,
+    input  logic [    AxiIdWidth-1:0] m_axi_bid,
+    input  logic [               1:0] m_axi_bresp,
+    input  logic                      m_axi_bvalid,
+    output logic                      m_axi_bready,
+
+    // converters
+    output logic [NumChannels-1:0][   Lanes-1:0][SampleWidth-1:0] dac_i_o,
+    output logic [NumChannels-1:0][   Lanes-1:0][SampleWidth-1:0] dac_q_o,
+    input  logic [  NumInputs-1:0][AdcLanes-1:0][SampleWidth-1:0] adc_data_i,
+    input  logic [  NumInputs-1:0]                                adc_oor_i,
+
+    // triggers and interrupt
+    input  logic [NumTriggers-1:0] trig_i,
+    output logic                   irq_o
+);
+
+  // ===========================================================================
+  // Interconnect
+  // ===========================================================================
+
+  localparam int NumRegTargets = 4 + NumChannels;
+  localparam int RegTimebase = 0;
+  localparam int RegTrigger = 1;
+  localparam int RegErrlog = 2;
+  localparam int RegEnv = 3;
+  localparam int RegChannel0 = 4;
+
+  localparam logic [RegAddrWidth-1:0] RegTargetBase[NumRegTargets] = '{
+      RegTimebaseBase,
+      RegTriggerBase,
+      RegErrlogBase,
+      RegEnvBase,
+      RegChannelBase + 16'h0000,
+      RegChannelBase + 16'h0100,
+      RegChannelBase + 16'h0200,
+      RegChannelBase + 16'h0300,
+      RegChannelBase + 16'h0400,
+      RegChannelBase + 16'h0500,
+      RegChannelBase + 16'h0600,
+      RegChannelBase + 16'h0700
+  };
+
+  logic [TimeWidth-1:0] now;
+
+  kq_reg_if host_bus ();
+  kq_reg_if reg_bus[NumRegTargets] ();
+  kq_mem_if prog_mem[NumChannels] ();
+  kq_mem_if env_mem_bus ();
+  kq_env_if env_bus[NumChannels] ();
+  kq_start_if start_bus[NumChannels] ();
+  kq_trig_if trig_bus[NumChannels] ();
+  kq_bar_if bar_bus[NumChannels] ();
+  kq_rdo_if rdo_bus[NumChannels] ();
+  kq_outcome_if outcome_bus ();
+  kq_err_if err_bus[NumErrSources] ();
+  kq_run_if run_bus ();
+
+  // ===========================================================================
+  // Host interface
+  // ===========================================================================
+
+  kq_host_regs u_host_regs (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .bus           (host_bus),
+      .err           (err_bus[SRC_HOST_REG])
+  );
+
+  kq_reg_xbar #(
+      .NumTargets(NumRegTargets),
+      .WindowBase(RegTargetBase)
+  ) u_reg_xbar (
+      .host   (host_bus),
+      .targets(reg_bus)
+  );
+
+  kq_mem_port u_mem_port (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axi_awid   (s_axi_awid),
+      .s_axi_awaddr (s_axi_awaddr),
+      .s_axi_awlen  (s_axi_awlen),
+      .s_axi_awsize (s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_wdata  (s_axi_wdata),
+      .s_axi_wstrb  (s_axi_wstrb),
+      .s_axi_wlast  (s_axi_wlast),
+      .s_axi_wvalid (s_axi_wvalid),
+      .s_axi_wready (s_axi_wready),
+      .s_axi_bid    (s_axi_bid),
+      .s_axi_bresp  (s_axi_bresp),
+      .s_axi_bvalid (s_axi_bvalid),
+      .s_axi_bready (s_axi_bready),
+      .s_axi_arid   (s_axi_arid),
+      .s_axi_araddr (s_axi_araddr),
+      .s_axi_arlen  (s_axi_arlen),
+      .s_axi_arsize (s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_rid    (s_axi_rid),
+      .s_axi_rdata  (s_axi_rdata),
+      .s_axi_rresp  (s_axi_rresp),
+      .s_axi_rlast  (s_axi_rlast),
+      .s_axi_rvalid (s_axi_rvalid),
+      .s_axi_rready (s_axi_rready),
+      .prog         (prog_mem),
+      .env          (env_mem_bus),
+      .err          (err_bus[SRC_HOST_MEM])
+  );
+
+  kq_errlog u_errlog (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .now    (now),
+      .sources(err_bus),
+      .regs   (reg_bus[RegErrlog]),
+      .run    (run_bus),
+      .irq_o  (irq_o)
+  );
+
+  // ===========================================================================
+  // Time base, triggers and barrier
+  // ===========================================================================
+
+  kq_timebase u_timebase (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .regs  (reg_bus[RegTimebase]),
+      .starts(start_bus),
+      .run   (run_bus),
+      .err   (err_bus[SRC_TIMEBASE]),
+      .now   (now)
+  );
+
+  kq_trigger u_trigger (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .trig_i(trig_i),
+      .regs  (reg_bus[RegTrigger]),
+      .trigs (trig_bus),
+      .err   (err_bus[SRC_TRIGGER])
+  );
+
+  kq_barrier u_barrier (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .bars (bar_bus)
+  );
+
+  // ===========================================================================
+  // Envelope memory
+  // ===========================================================================
+
+  kq_env_mem u_env_mem (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .env  (env_bus),
+      .host (env_mem_bus),
+      .regs (reg_bus[RegEnv]),
+      .run  (run_bus)
+  );
+
+  // ===========================================================================
+  // Channels
+  // ===========================================================================
+
+  for (genvar c = 0; c < NumChannels; c++) begin : g_channel
+    kq_channel #(
+        .ChannelIndex(c)
+    ) u_channel (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .regs    (reg_bus[RegChannel0+c]),
+        .prog_mem(prog_mem[c]),
+        .env_rd  (env_bus[c]),
+        .env_desc(env_bus[c]),
+        .start   (start_bus[c]),
+        .trig    (trig_bus[c]),
+        .bar     (bar_bus[c]),
+        .rdo     (rdo_bus[c]),
+        .outcome (outcome_bus),
+        .err     (err_bus[c]),
+        .dac_i_o (dac_i_o[c]),
+        .dac_q_o (dac_q_o[c])
+    );
+  end
+
+  // ===========================================================================
+  // Units not built in this release
+  // ===========================================================================
+
+  // outcome register, no result ever valid
+  assign outcome_bus.value         = '0;
+  assign outcome_bus.valid         = '0;
+  assign outcome_bus.invalid       = '0;
+  assign outcome_bus.pending       = '0;
+  assign outcome_bus.default_value = '0;
+  assign outcome_bus.delivered     = '0;
+
+  // readout and measurement error sources
+  for (genvar s = int'(SRC_RO0); s <= int'(SRC_CAPTURE); s++) begin : g_err_tie
+    assign err_bus[s].valid  = 1'b0;
+    assign err_bus[s].code   = ERR_NONE;
+    assign err_bus[s].detail = '0;
+  end
+
+  // capture master idle
+  assign m_axi_awid    = '0;
+  assign m_axi_awaddr  = '0;
+  assign m_axi_awlen   = '0;
+  assign m_axi_awsize  = 3'd4;
+  assign m_axi_awburst = 2'b01;
+  assign m_axi_awcache = 4'b0011;
+  assign m_axi_awprot  = 3'b000;
+  assign m_axi_awvalid = 1'b0;
+  assign m_axi_wdata   = '0;
+  assign m_axi_wstrb   = '0;
+  assign m_axi_wlast   = 1'b0;
+  assign m_axi_wvalid  = 1'b0;
+  assign m_axi_bready  = 1'b0;
+
+endmodule
