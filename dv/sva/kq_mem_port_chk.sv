@@ -8,7 +8,7 @@ module kq_mem_port_chk
     parameter int IdWidth    = 4,
     parameter int DataWidth  = 64,
     parameter int LenWidth   = 8,
-    parameter int NumTargets = NumChannels + 1,
+    parameter int NumTargets = NumChannels + 1 + NumInputs,
     parameter int MaxBursts  = 4,
 
     localparam int StrbWidth  = DataWidth / 8,
@@ -47,14 +47,17 @@ module kq_mem_port_chk
     input logic                    s_axi_rvalid,
     input logic                    s_axi_rready,
 
-    input logic [      NumTargets-1:0] request_valid,
-    input logic                        request_write,
-    input logic                        request_rmw,
-    input logic [MemLineAddrWidth-1:0] request_line,
-    input logic [      NumTargets-1:0] response_valid,
-    input logic [      NumTargets-1:0] response_error,
-    input logic [      CountWidth-1:0] write_outstanding,
-    input logic [      CountWidth-1:0] read_outstanding
+    input logic      [      NumTargets-1:0] request_valid,
+    input logic                             request_write,
+    input logic                             request_rmw,
+    input logic      [MemLineAddrWidth-1:0] request_line,
+    input logic      [      NumTargets-1:0] response_valid,
+    input logic      [      NumTargets-1:0] response_error,
+    input logic      [      NumTargets-1:0] response_reset,
+    input logic                             err_valid,
+    input err_code_e                        err_code,
+    input logic      [      CountWidth-1:0] write_outstanding,
+    input logic      [      CountWidth-1:0] read_outstanding
 );
 
   // Deep enough for every burst the port can hold plus the W beats buffered
@@ -251,11 +254,13 @@ module kq_mem_port_chk
   // Past requests are kept in flops here rather than taken with $past, which
   // gave wrong values in this Verilator release when several delays of one
   // signal were used.
-  logic [      NumTargets-1:0] valid_history [Rsp+1];
+  logic [      NumTargets-1:0] valid_history      [Rsp+1];
   logic [               Rsp:0] write_history;
   logic [               Rsp:0] rmw_history;
-  logic [MemLineAddrWidth-1:0] line_history  [Rsp+1];
+  logic [MemLineAddrWidth-1:0] line_history       [Rsp+1];
   logic [      NumTargets-1:0] error_last;
+  logic                        reset_refusal_last;
+  logic                        lock_refusal_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -274,7 +279,9 @@ module kq_mem_port_chk
     for (int n = 1; n <= Rsp; n++) begin
       line_history[n] <= line_history[n-1];
     end
-    error_last <= response_error;
+    error_last         <= response_error;
+    reset_refusal_last <= |(response_valid & response_error & response_reset);
+    lock_refusal_last  <= |(response_valid & response_error & ~response_reset);
   end
 
   a_one_request :
@@ -293,6 +300,10 @@ module kq_mem_port_chk
     assert property (response_valid[k] == valid_history[Rsp-1][k])
     else $error("kq_mem_port_chk: target %0d answer out of time", k);
 
+    a_reset_refusal :
+    assert property (response_reset[k] |-> response_valid[k] && response_error[k])
+    else $error("kq_mem_port_chk: target %0d flags a soft reset without a refusal", k);
+
     // The write half must follow an accepted read half in the cycle after its
     // answer, on the same line.
     a_rmw_write_follows :
@@ -303,6 +314,24 @@ module kq_mem_port_chk
     assert property (rmw_write |-> read_half_done && request_line == line_history[Rsp])
     else $error("kq_mem_port_chk: target %0d write half without its read", k);
   end
+
+  // ===========================================================================
+  // Error events
+  // ===========================================================================
+
+  // A target answers only in the cycle its operation completes, so an event
+  // in the next cycle belongs to that answer.
+  a_event_code :
+  assert property (err_valid |-> err_code inside {ERR_MEM_LOCKED, ERR_MEM_BURST, ERR_SOFT_RESET})
+  else $error("kq_mem_port_chk: event with code %0h", err_code);
+
+  a_event_reset :
+  assert property (err_valid && reset_refusal_last |-> err_code == ERR_SOFT_RESET)
+  else $error("kq_mem_port_chk: refusal in soft reset logged with code %0h", err_code);
+
+  a_event_locked :
+  assert property (err_valid && lock_refusal_last |-> err_code == ERR_MEM_LOCKED)
+  else $error("kq_mem_port_chk: locked refusal logged with code %0h", err_code);
 
 endmodule
 
@@ -350,6 +379,9 @@ bind kq_mem_port kq_mem_port_chk #(
     .request_line     (stage_op[0].line),
     .response_valid   (response_valid),
     .response_error   (response_error),
+    .response_reset   (response_reset),
+    .err_valid        (err.valid),
+    .err_code         (err.code),
     .write_outstanding(write_outstanding),
     .read_outstanding (read_outstanding)
 );

@@ -11,6 +11,10 @@ module kq_timebase_chk
     input logic      [NumChannels-1:0] prime,
     input logic      [NumChannels-1:0] go,
     input logic      [NumChannels-1:0] frames_clear,
+    input logic      [  NumInputs-1:0] ro_clear,
+    input logic                        accept,
+    input logic      [NumChannels-1:0] command_mask,
+    input logic      [  NumInputs-1:0] command_ro_clear,
     input logic      [NumChannels-1:0] busy,
     input logic      [NumChannels-1:0] primed,
     input logic                        refused,
@@ -39,12 +43,31 @@ module kq_timebase_chk
   // ===========================================================================
 
   logic [NumChannels-1:0] armed;
+  logic [  NumInputs-1:0] armed_ro_clear[NumChannels];
+  logic [  NumInputs-1:0] go_ro_clear;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       armed <= '0;
     end else begin
       armed <= (armed & ~go) | prime;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NumChannels; c++) begin
+      if (accept && command_mask[c]) begin
+        armed_ro_clear[c] <= command_ro_clear;
+      end
+    end
+  end
+
+  always_comb begin
+    go_ro_clear = '0;
+    for (int c = 0; c < NumChannels; c++) begin
+      if (go[c]) begin
+        go_ro_clear = go_ro_clear | armed_ro_clear[c];
+      end
     end
   end
 
@@ -76,6 +99,21 @@ module kq_timebase_chk
   end
 
   // ===========================================================================
+  // Readout clear
+  // ===========================================================================
+
+  a_ro_clear_with_go :
+  assert property (ro_clear != '0 |-> go != '0)
+  else $error("kq_timebase_chk: readout clear %b without go", ro_clear);
+
+  a_ro_clear_mask :
+  assert property (ro_clear == go_ro_clear)
+  else
+    $error(
+        "kq_timebase_chk: readout clear %b, the started commands name %b", ro_clear, go_ro_clear
+    );
+
+  // ===========================================================================
   // Refusal
   // ===========================================================================
 
@@ -91,14 +129,18 @@ module kq_timebase_chk
 endmodule
 
 bind kq_timebase kq_timebase_chk u_kq_timebase_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .now         (now),
-    .prime       (prime),
-    .go          (go),
-    .frames_clear(frames_clear),
-    .busy        (busy),
-    .primed      (primed),
-    .refused     (refused),
-    .refused_code(refused_code)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .now             (now),
+    .prime           (prime),
+    .go              (go),
+    .frames_clear    (frames_clear),
+    .ro_clear        (ro_clear),
+    .accept          (accept),
+    .command_mask    (command_mask),
+    .command_ro_clear(command_ro_clear),
+    .busy            (busy),
+    .primed          (primed),
+    .refused         (refused),
+    .refused_code    (refused_code)
 );

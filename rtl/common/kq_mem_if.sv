@@ -15,6 +15,11 @@ interface kq_mem_if;
   // response, exactly MemRspLatency cycles after the request
   logic                        rsp_valid;
   logic                        rsp_error;
+  // Set with rsp_error when the target is held in a soft reset. Waived because
+  // only the memory port reads it, so a bench of a single target does not.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        rsp_reset;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [       LineWidth-1:0] rsp_rdata;
 
   modport master(
@@ -25,6 +30,7 @@ interface kq_mem_if;
       output wdata,
       input rsp_valid,
       input rsp_error,
+      input rsp_reset,
       input rsp_rdata
   );
   modport slave(
@@ -35,6 +41,7 @@ interface kq_mem_if;
       input wdata,
       output rsp_valid,
       output rsp_error,
+      output rsp_reset,
       output rsp_rdata
   );
   modport monitor(
@@ -45,6 +52,7 @@ interface kq_mem_if;
       input wdata,
       input rsp_valid,
       input rsp_error,
+      input rsp_reset,
       input rsp_rdata
   );
 endinterface

@@ -306,4 +306,6 @@ module kq_env_mem
     end
   end
 
+  assign host.rsp_reset = 1'b0;
+
 endmodule

@@ -299,4 +299,6 @@ module kq_prog_fetch
   assign word_addr = word_count[ProgAddrWidth-1:0];
   assign word_past_end = word_count[ProgAddrWidth];
 
+  assign host.rsp_reset = 1'b0;
+
 endmodule

@@ -5,7 +5,7 @@
 module kq_mem_beat
   import kq_pkg::*;
 #(
-    parameter int NumTargets = NumChannels + 1,
+    parameter int NumTargets = NumChannels + 1 + NumInputs,
     parameter int SizeWidth  = 2
 ) (
     input  logic [    MemAddrWidth-1:0] addr,
@@ -18,6 +18,7 @@ module kq_mem_beat
     output logic                        line_end
 );
 
+  localparam int AddrMsb = MemAddrWidth - 1;
   localparam int LineLsb = $clog2(LineWidth / 8);
   localparam int BankBit = $clog2(MemProgBankSpan);
   localparam int ChannelLsb = $clog2(MemProgChanSpan);
@@ -25,13 +26,19 @@ module kq_mem_beat
   localparam int EnvTopLsb = $clog2(MemEnvSpan);
   localparam int DescTopLsb = $clog2(MemDescSpan);
   localparam int DescSelectBit = MemLineAddrWidth - 1;
-  localparam int EnvTarget = NumTargets - 1;
+  localparam int InputIdWidth = $clog2(NumInputs);
+  localparam int InputLsb = $clog2(MemWeightSpan);
+  localparam int WeightTopLsb = InputLsb + InputIdWidth;
+  localparam int EnvTarget = NumChannels;
+  localparam int WeightTarget = NumChannels + 1;
   localparam int StepWidth = 1 << SizeWidth;
 
   logic                      prog_hit;
   logic                      env_hit;
   logic                      desc_hit;
+  logic                      weight_hit;
   logic [ChannelIdWidth-1:0] channel;
+  logic [  InputIdWidth-1:0] weight_input;
   logic [     StepWidth-1:0] step;
   logic [     StepWidth-1:0] step_mask;
 
@@ -39,11 +46,13 @@ module kq_mem_beat
   // Regions
   // ===========================================================================
 
-  assign prog_hit = addr[MemAddrWidth-1:ProgTopLsb] == MemProgBase[MemAddrWidth-1:ProgTopLsb];
-  assign env_hit  = addr[MemAddrWidth-1:EnvTopLsb] == MemEnvBase[MemAddrWidth-1:EnvTopLsb];
-  assign desc_hit = addr[MemAddrWidth-1:DescTopLsb] == MemDescBase[MemAddrWidth-1:DescTopLsb];
-  assign channel  = addr[ProgTopLsb-1:ChannelLsb];
-  assign mapped   = prog_hit || env_hit || desc_hit;
+  assign prog_hit     = addr[AddrMsb:ProgTopLsb] == MemProgBase[AddrMsb:ProgTopLsb];
+  assign env_hit      = addr[AddrMsb:EnvTopLsb] == MemEnvBase[AddrMsb:EnvTopLsb];
+  assign desc_hit     = addr[AddrMsb:DescTopLsb] == MemDescBase[AddrMsb:DescTopLsb];
+  assign weight_hit   = addr[AddrMsb:WeightTopLsb] == MemWeightBase[AddrMsb:WeightTopLsb];
+  assign channel      = addr[ProgTopLsb-1:ChannelLsb];
+  assign weight_input = addr[WeightTopLsb-1:InputLsb];
+  assign mapped       = prog_hit || env_hit || desc_hit || weight_hit;
 
   always_comb begin
     target = '0;
@@ -60,6 +69,11 @@ module kq_mem_beat
       target[EnvTarget] = 1'b1;
       line = MemLineAddrWidth'(addr[DescTopLsb-1:LineLsb]);
       line[DescSelectBit] = 1'b1;
+    end else if (weight_hit) begin
+      for (int i = 0; i < NumInputs; i++) begin
+        target[WeightTarget+i] = (weight_input == InputIdWidth'(i));
+      end
+      line = MemLineAddrWidth'(addr[InputLsb-1:LineLsb]);
     end
   end
 

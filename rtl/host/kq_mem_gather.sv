@@ -5,7 +5,7 @@
 module kq_mem_gather
   import kq_pkg::*;
 #(
-    parameter int NumTargets = NumChannels + 1,
+    parameter int NumTargets = NumChannels + 1 + NumInputs,
     parameter int BurstTagWidth = 2,
     parameter int LenWidth = 8,
     parameter int SizeWidth = 2,

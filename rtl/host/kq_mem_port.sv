@@ -46,8 +46,9 @@ module kq_mem_port
     output logic                    s_axi_rvalid,
     input  logic                    s_axi_rready,
 
-    kq_mem_if.master prog[NumChannels],
+    kq_mem_if.master prog   [NumChannels],
     kq_mem_if.master env,
+    kq_mem_if.master weights[  NumInputs],
     kq_err_if.source err
 );
 
@@ -64,8 +65,9 @@ module kq_mem_port
   localparam int ReadBufferDepth = 5;
   localparam int ReserveWidth = $clog2(ReadBufferDepth + 1);
   localparam int PendingWidth = 3;
-  localparam int NumTargets = NumChannels + 1;
+  localparam int NumTargets = NumChannels + 1 + NumInputs;
   localparam int EnvTarget = NumChannels;
+  localparam int WeightTarget = NumChannels + 1;
   localparam int LineBytes = LineWidth / 8;
   localparam int WordWidth = $clog2(LineWidth / DataWidth);
   localparam int WordLsb = $clog2(StrbWidth);
@@ -208,8 +210,10 @@ module kq_mem_port
   logic         [      NumTargets-1:0] request_valid;
   logic         [      NumTargets-1:0] response_valid;
   logic         [      NumTargets-1:0] response_error;
+  logic         [      NumTargets-1:0] response_reset;
   logic         [       LineWidth-1:0] response_data          [NumTargets];
   logic                                done_error;
+  logic                                done_reset;
   logic         [       LineWidth-1:0] done_line;
   logic         [       DataWidth-1:0] done_word;
   logic         [       RespWidth-1:0] done_resp;
@@ -232,6 +236,7 @@ module kq_mem_port
 
   logic                                event_burst;
   logic                                event_locked;
+  err_code_e                           event_code;
 
   // ===========================================================================
   // Address and data channels
@@ -489,7 +494,8 @@ module kq_mem_port
   // While a read-modify-write is in flight, its line takes no further write
   // and its target no further read half until the write half is on the bus.
   // The first avoids writing back over newer data, the second keeps one
-  // read-modify-write open per target, which is all the envelope memory tracks.
+  // read-modify-write open per target, which is all the envelope and weight
+  // memories track.
   always_comb begin
     hazard = 1'b0;
     for (int s = 0; s < Rsp; s++) begin
@@ -571,26 +577,42 @@ module kq_mem_port
     assign prog[c].wdata     = stage_op[0].data;
     assign response_valid[c] = prog[c].rsp_valid;
     assign response_error[c] = prog[c].rsp_error;
+    assign response_reset[c] = prog[c].rsp_reset;
     assign response_data[c]  = prog[c].rsp_rdata;
   end
 
-  assign env.valid = request_valid[EnvTarget];
-  assign env.write = stage_op[0].write;
-  assign env.rmw = stage_op[0].rmw;
-  assign env.line = stage_op[0].line;
-  assign env.wdata = stage_op[0].data;
+  assign env.valid                 = request_valid[EnvTarget];
+  assign env.write                 = stage_op[0].write;
+  assign env.rmw                   = stage_op[0].rmw;
+  assign env.line                  = stage_op[0].line;
+  assign env.wdata                 = stage_op[0].data;
   assign response_valid[EnvTarget] = env.rsp_valid;
   assign response_error[EnvTarget] = env.rsp_error;
-  assign response_data[EnvTarget] = env.rsp_rdata;
+  assign response_reset[EnvTarget] = env.rsp_reset;
+  assign response_data[EnvTarget]  = env.rsp_rdata;
+
+  for (genvar i = 0; i < NumInputs; i++) begin : g_weights
+    assign weights[i].valid               = request_valid[WeightTarget+i];
+    assign weights[i].write               = stage_op[0].write;
+    assign weights[i].rmw                 = stage_op[0].rmw;
+    assign weights[i].line                = stage_op[0].line;
+    assign weights[i].wdata               = stage_op[0].data;
+    assign response_valid[WeightTarget+i] = weights[i].rsp_valid;
+    assign response_error[WeightTarget+i] = weights[i].rsp_error;
+    assign response_reset[WeightTarget+i] = weights[i].rsp_reset;
+    assign response_data[WeightTarget+i]  = weights[i].rsp_rdata;
+  end
 
   assign request_valid = (rst_n && stage_valid[0] && stage_op[0].memory) ? stage_op[0].target : '0;
 
   always_comb begin
     done_error = 1'b0;
+    done_reset = 1'b0;
     done_line  = '0;
     for (int k = 0; k < NumTargets; k++) begin
       if (done_op.target[k]) begin
         done_error = done_error | response_error[k] | !response_valid[k];
+        done_reset = done_reset | (response_valid[k] & response_error[k] & response_reset[k]);
         done_line  = done_line | response_data[k];
       end
     end
@@ -747,9 +769,19 @@ module kq_mem_port
     end
   end
 
+  always_comb begin
+    if (event_burst) begin
+      event_code = ERR_MEM_BURST;
+    end else if (done_reset) begin
+      event_code = ERR_SOFT_RESET;
+    end else begin
+      event_code = ERR_MEM_LOCKED;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (event_burst || event_locked) begin
-      err.code   <= event_burst ? ERR_MEM_BURST : ERR_MEM_LOCKED;
+      err.code   <= event_code;
       err.detail <= done_op.detail;
     end
   end

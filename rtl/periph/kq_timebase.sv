@@ -8,15 +8,16 @@ module kq_timebase
     input  logic                                clk,
     input  logic                                rst_n,
            kq_reg_if.slave                      regs,
-           kq_start_if.timebase                 starts        [NumChannels],
+           kq_start_if.timebase                 starts   [NumChannels],
            kq_run_if.timebase                   run,
            kq_err_if.source                     err,
-    // Readout windows scheduled or open, low while no readout is built
-    input  logic                [NumInputs-1:0] ro_window = '0,
+    input  logic                [NumInputs-1:0] ro_window,
+    output logic                [NumInputs-1:0] ro_clear,
     output time_t                               now
 );
 
   typedef logic [NumChannels-1:0] channel_mask_t;
+  typedef logic [NumInputs-1:0] input_mask_t;
 
   localparam logic [5:0] WordTimeLo = RegTimeLo[7:2];
   localparam logic [5:0] WordTimeHi = RegTimeHi[7:2];
@@ -145,12 +146,15 @@ module kq_timebase
   channel_mask_t command_busy;
   logic          command_absolute;
   logic          command_clear;
+  input_mask_t   command_ro_clear;
   logic          command_ro_conflict;
   time_t         command_lead;
   time_t         command_go_time;
   channel_mask_t request_mask;
+  input_mask_t   request_ro_clear;
 
-  assign request_mask = regs.wdata[StartChanMaskLsb+:NumChannels];
+  assign request_mask     = regs.wdata[StartChanMaskLsb+:NumChannels];
+  assign request_ro_clear = regs.wdata[StartRoClearLsb+:NumInputs];
 
   // A prime still in flight counts as busy because the channel state follows
   // one cycle later.
@@ -161,6 +165,7 @@ module kq_timebase
       command_busy        <= '0;
       command_absolute    <= 1'b0;
       command_clear       <= 1'b0;
+      command_ro_clear    <= '0;
       command_ro_conflict <= 1'b0;
     end else begin
       command_valid <= start_request;
@@ -169,7 +174,8 @@ module kq_timebase
         command_busy        <= request_mask & (busy | prime);
         command_absolute    <= regs.wdata[StartAbsoluteBit];
         command_clear       <= regs.wdata[StartClearBit];
-        command_ro_conflict <= |(regs.wdata[StartRoClearLsb+:NumInputs] & ro_window);
+        command_ro_clear    <= request_ro_clear;
+        command_ro_conflict <= |(request_ro_clear & ro_window);
       end
     end
   end
@@ -245,9 +251,11 @@ module kq_timebase
 
   channel_mask_t pending;
   channel_mask_t pending_clear;
+  input_mask_t   pending_ro_clear[NumChannels];
   channel_mask_t go_match;
   channel_mask_t go_due;
-  time_t         go_time       [NumChannels];
+  input_mask_t   ro_clear_due;
+  time_t         go_time         [NumChannels];
 
   // Go also requires PRIMED. A stop before the start cycle then cancels it, and
   // a stale entry never reaches a later run.
@@ -257,15 +265,29 @@ module kq_timebase
     assign go_match[c] = now == go_time[c];
   end
 
+  // The readout clear rides on the go of the command's channels, so a START
+  // that names no channel, or whose channels were all stopped before S0,
+  // clears no readout NCO.
+  always_comb begin
+    ro_clear_due = '0;
+    for (int c = 0; c < NumChannels; c++) begin
+      if (go_due[c]) begin
+        ro_clear_due = ro_clear_due | pending_ro_clear[c];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pending       <= '0;
       pending_clear <= '0;
       go            <= '0;
       frames_clear  <= '0;
+      ro_clear      <= '0;
     end else begin
       go           <= go_due;
       frames_clear <= go_due & pending_clear;
+      ro_clear     <= ro_clear_due;
       for (int c = 0; c < NumChannels; c++) begin
         if (accept && command_mask[c]) begin
           pending[c]       <= 1'b1;
@@ -280,7 +302,8 @@ module kq_timebase
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumChannels; c++) begin
       if (accept && command_mask[c]) begin
-        go_time[c] <= command_go_time;
+        go_time[c]          <= command_go_time;
+        pending_ro_clear[c] <= command_ro_clear;
       end
     end
   end

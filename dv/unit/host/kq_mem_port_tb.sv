@@ -5,8 +5,9 @@
 module kq_mem_port_tb;
   import kq_pkg::*;
 
-  localparam int NumTargets = NumChannels + 1;
+  localparam int NumTargets = NumChannels + 1 + NumInputs;
   localparam int EnvTarget = NumChannels;
+  localparam int WeightTarget = NumChannels + 1;
   localparam int TargetLines = 1 << MemLineAddrWidth;
   localparam int Epochs = 1000;
   localparam int EpochCycles = 20000;
@@ -15,6 +16,7 @@ module kq_mem_port_tb;
   localparam int StreamBursts = 4;
   localparam int StreamSlack = 8;
   localparam int HotLines = 4;
+  localparam int MinResetRefusals = 100;
 
   localparam logic [1:0] BurstFixed = 2'b00;
   localparam logic [1:0] BurstIncr = 2'b01;
@@ -92,6 +94,7 @@ module kq_mem_port_tb;
 
   kq_mem_if prog_bus[NumChannels] ();
   kq_mem_if env_bus ();
+  kq_mem_if weight_bus[NumInputs] ();
   kq_err_if err_bus ();
 
   kq_mem_port u_dut (
@@ -128,6 +131,7 @@ module kq_mem_port_tb;
       .s_axi_rready (rready),
       .prog         (prog_bus),
       .env          (env_bus),
+      .weights      (weight_bus),
       .err          (err_bus)
   );
 
@@ -151,23 +155,28 @@ module kq_mem_port_tb;
   logic [      NumTargets-1:0] target_valid;
   logic [      NumTargets-1:0] target_write;
   logic [      NumTargets-1:0] target_rmw;
-  logic [MemLineAddrWidth-1:0] target_line  [   NumTargets];
-  logic [       LineWidth-1:0] target_wdata [   NumTargets];
-  logic [      NumTargets-1:0] answer_valid [MemRspLatency];
-  logic [      NumTargets-1:0] answer_error [MemRspLatency];
-  logic [       LineWidth-1:0] answer_data  [MemRspLatency] [ NumTargets];
+  logic [MemLineAddrWidth-1:0] target_line     [   NumTargets];
+  logic [       LineWidth-1:0] target_wdata    [   NumTargets];
+  logic [      NumTargets-1:0] answer_valid    [MemRspLatency];
+  logic [      NumTargets-1:0] answer_error    [MemRspLatency];
+  logic [      NumTargets-1:0] answer_reset    [MemRspLatency];
+  logic [       LineWidth-1:0] answer_data     [MemRspLatency] [ NumTargets];
 
-  logic [       LineWidth-1:0] target_mem   [   NumTargets] [TargetLines];
-  logic [       LineWidth-1:0] expect_mem   [   NumTargets] [TargetLines];
-  bit                          rmw_open     [   NumTargets] [TargetLines];
-  int                          rmw_count    [   NumTargets];
-  bit                          lock_target  [   NumTargets];
+  logic [       LineWidth-1:0] target_mem      [   NumTargets] [TargetLines];
+  logic [       LineWidth-1:0] expect_mem      [   NumTargets] [TargetLines];
+  bit                          rmw_open        [   NumTargets] [TargetLines];
+  int                          rmw_count       [   NumTargets];
+  bit                          lock_target     [   NumTargets];
+  bit                          reset_target    [   NumTargets];
+  bit                          reset_after_read[   NumTargets];
   int                          lock_modulus;
   int                          lock_residue;
   int                          full_writes;
   int                          rmw_reads;
   int                          rmw_writes;
   int                          plain_reads;
+  int                          reset_refusals;
+  int                          halves_refused;
 
   for (genvar c = 0; c < NumChannels; c++) begin : g_prog
     assign target_valid[c]       = prog_bus[c].valid;
@@ -177,6 +186,7 @@ module kq_mem_port_tb;
     assign target_wdata[c]       = prog_bus[c].wdata;
     assign prog_bus[c].rsp_valid = answer_valid[MemRspLatency-1][c];
     assign prog_bus[c].rsp_error = answer_error[MemRspLatency-1][c];
+    assign prog_bus[c].rsp_reset = answer_reset[MemRspLatency-1][c];
     assign prog_bus[c].rsp_rdata = answer_data[MemRspLatency-1][c];
   end
 
@@ -187,22 +197,46 @@ module kq_mem_port_tb;
   assign target_wdata[EnvTarget] = env_bus.wdata;
   assign env_bus.rsp_valid       = answer_valid[MemRspLatency-1][EnvTarget];
   assign env_bus.rsp_error       = answer_error[MemRspLatency-1][EnvTarget];
+  assign env_bus.rsp_reset       = answer_reset[MemRspLatency-1][EnvTarget];
   assign env_bus.rsp_rdata       = answer_data[MemRspLatency-1][EnvTarget];
+
+  for (genvar i = 0; i < NumInputs; i++) begin : g_weights
+    assign target_valid[WeightTarget+i] = weight_bus[i].valid;
+    assign target_write[WeightTarget+i] = weight_bus[i].write;
+    assign target_rmw[WeightTarget+i]   = weight_bus[i].rmw;
+    assign target_line[WeightTarget+i]  = weight_bus[i].line;
+    assign target_wdata[WeightTarget+i] = weight_bus[i].wdata;
+    assign weight_bus[i].rsp_valid      = answer_valid[MemRspLatency-1][WeightTarget+i];
+    assign weight_bus[i].rsp_error      = answer_error[MemRspLatency-1][WeightTarget+i];
+    assign weight_bus[i].rsp_reset      = answer_reset[MemRspLatency-1][WeightTarget+i];
+    assign weight_bus[i].rsp_rdata      = answer_data[MemRspLatency-1][WeightTarget+i];
+  end
 
   function automatic bit line_locked(int target, int line);
     return lock_target[target] && (line % lock_modulus == lock_residue);
   endfunction
 
-  // A write half is accepted whenever its read half was, as the targets do,
-  // and a target holds one open read-modify-write at a time.
+  function automatic bit line_refused(int target, int line);
+    return reset_target[target] || line_locked(target, line);
+  endfunction
+
+  function automatic err_code_e refusal_code(int target);
+    return reset_target[target] ? ERR_SOFT_RESET : ERR_MEM_LOCKED;
+  endfunction
+
+  // A target holds one open read-modify-write at a time and accepts a write
+  // half whenever it accepted the read half, unless it entered a soft reset in
+  // between. In a soft reset it refuses and flags every request.
   always @(posedge clk) begin
     for (int stage = MemRspLatency - 1; stage > 0; stage--) begin
       answer_valid[stage] <= answer_valid[stage-1];
       answer_error[stage] <= answer_error[stage-1];
+      answer_reset[stage] <= answer_reset[stage-1];
       answer_data[stage]  <= answer_data[stage-1];
     end
     answer_valid[0] <= '0;
     answer_error[0] <= '0;
+    answer_reset[0] <= '0;
 
     if (!rst_n) begin
       for (int stage = 0; stage < MemRspLatency; stage++) begin
@@ -215,8 +249,8 @@ module kq_mem_port_tb;
           automatic bit refuse;
 
           if (target_write[k] && target_rmw[k]) begin
-            refuse = !rmw_open[k][line];
-            if (refuse) begin
+            refuse = !rmw_open[k][line] || reset_target[k];
+            if (!rmw_open[k][line]) begin
               $display("FAIL cycle %0d: target %0d write half of line %0d without its read", cycle,
                        k, line);
               errors++;
@@ -225,7 +259,7 @@ module kq_mem_port_tb;
             rmw_open[k][line] = 1'b0;
             rmw_writes++;
           end else begin
-            refuse = line_locked(k, line);
+            refuse = line_refused(k, line);
             if (target_rmw[k]) begin
               if (rmw_count[k] != 0) begin
                 $display("FAIL cycle %0d: target %0d read half of line %0d with another open",
@@ -235,6 +269,9 @@ module kq_mem_port_tb;
               rmw_open[k][line] = !refuse;
               rmw_count[k] += int'(!refuse);
               rmw_reads++;
+              if (!refuse && reset_after_read[k]) begin
+                reset_target[k] = 1'b1;
+              end
             end else if (target_write[k]) begin
               full_writes++;
             end else begin
@@ -244,7 +281,9 @@ module kq_mem_port_tb;
 
           answer_valid[0][k] <= 1'b1;
           answer_error[0][k] <= refuse;
+          answer_reset[0][k] <= refuse && reset_target[k];
           answer_data[0][k]  <= refuse ? {4{RefusedData}} : target_mem[k][line];
+          reset_refusals += int'(refuse && reset_target[k]);
           if (target_write[k] && !refuse) begin
             target_mem[k][line] <= target_wdata[k];
           end
@@ -271,6 +310,10 @@ module kq_mem_port_tb;
     if (addr >= 20'h2_8000 && addr < 20'h2_8200) begin
       line = 1024 + int'(addr[8:5]);
       return EnvTarget;
+    end
+    if (addr >= 20'h3_0000 && addr < 20'h3_4000) begin
+      line = int'(addr[12:5]);
+      return WeightTarget + int'(addr[13]);
     end
     return -1;
   endfunction
@@ -448,7 +491,7 @@ module kq_mem_port_tb;
       return 20'h2_0000 + 20'($urandom_range(20'h7fff));
     end else if (pick < 85) begin
       return 20'h2_8000 + 20'($urandom_range(20'h1ff));
-    end else if (pick < 92) begin
+    end else if (pick < 95) begin
       return 20'h3_0000 + 20'($urandom_range(20'h3fff));
     end
     return 20'($urandom);
@@ -536,9 +579,9 @@ module kq_mem_port_tb;
         end else if (target < 0) begin
           expected.resp = RespDecErr;
           unmapped_beats++;
-        end else if (line_locked(target, line)) begin
+        end else if (line_refused(target, line)) begin
           expected.resp = RespSlvErr;
-          expect_events[event_key(ERR_MEM_LOCKED, addr)]++;
+          expect_events[event_key(refusal_code(target), addr)]++;
         end else begin
           expected.resp = RespOkay;
           expected.data = expect_mem[target][line][64*int'(addr[4:3])+:64];
@@ -577,12 +620,12 @@ module kq_mem_port_tb;
         if (target < 0) begin
           response.resp = RespDecErr;
           unmapped_beats++;
-        end else if (line_locked(target, line)) begin
+        end else if (line_refused(target, line)) begin
           if (response.resp != RespDecErr) begin
             response.resp = RespSlvErr;
           end
           if (!logged) begin
-            expect_events[event_key(ERR_MEM_LOCKED, addr)]++;
+            expect_events[event_key(refusal_code(target), addr)]++;
             logged = 1'b1;
           end
           refused_writes++;
@@ -667,10 +710,53 @@ module kq_mem_port_tb;
 
   task automatic clear_locks();
     for (int k = 0; k < NumTargets; k++) begin
-      lock_target[k] = 1'b0;
+      lock_target[k]      = 1'b0;
+      reset_target[k]     = 1'b0;
+      reset_after_read[k] = 1'b0;
     end
     lock_modulus = 1;
     lock_residue = 0;
+  endtask
+
+  // A weight input that enters its readout reset between the halves of a
+  // read-modify-write refuses the write half. The beat must then be logged as
+  // a soft reset and leave the line as it was.
+  task automatic reset_between_halves_epoch(int epoch);
+    address_t request;
+    write_beat_t data_beat;
+    write_response_t response;
+    int target;
+    int line;
+
+    clear_locks();
+    set_rates($urandom_range(20, 100));
+    request.id       = 4'($urandom);
+    request.addr     = (20'h3_0000 + 20'($urandom_range(20'h3fff))) & ~20'h7;
+    request.len      = '0;
+    request.size     = 3'd3;
+    request.burst    = BurstIncr;
+    target           = map_address(request.addr, line);
+
+    data_beat.data   = {$urandom, $urandom};
+    data_beat.strobe = 8'($urandom_range(1, 254));
+    data_beat.last   = 1'b1;
+    response.id      = request.id;
+    response.resp    = RespSlvErr;
+    aw_queue.push_back(request);
+    w_queue.push_back(data_beat);
+    b_expect.push_back(response);
+    expect_events[event_key(ERR_SOFT_RESET, request.addr)]++;
+    reset_after_read[target] = 1'b1;
+
+    wait_quiet(epoch);
+    check_events(epoch);
+    if (!reset_target[target]) begin
+      $display("FAIL epoch %0d: read half of line %0d never reached target %0d", epoch, line,
+               target);
+      errors++;
+    end
+    clear_locks();
+    halves_refused++;
   endtask
 
   // Full-line bursts with nothing held back must move a beat every cycle.
@@ -721,6 +807,8 @@ module kq_mem_port_tb;
     rmw_reads      = 0;
     rmw_writes     = 0;
     plain_reads    = 0;
+    reset_refusals = 0;
+    halves_refused = 0;
     rst_n          = 1'b0;
     clear_locks();
     set_rates(50);
@@ -743,10 +831,14 @@ module kq_mem_port_tb;
         stream_epoch(epoch, 1'b1);
         stream_epoch(epoch, 1'b0);
       end
+      if (epoch % 10 == 5) begin
+        reset_between_halves_epoch(epoch);
+      end
 
       // Locks and rates change only while the port is idle
       for (int k = 0; k < NumTargets; k++) begin
-        lock_target[k] = ($urandom_range(99) < 20);
+        lock_target[k]  = ($urandom_range(99) < 20);
+        reset_target[k] = (k >= WeightTarget && $urandom_range(99) < 25);
       end
       lock_modulus = $urandom_range(1, 3);
       lock_residue = $urandom_range(lock_modulus - 1);
@@ -778,6 +870,12 @@ module kq_mem_port_tb;
              checked_beats, okay_writes, refused_writes, unmapped_beats);
     $display("kq_mem_port_tb: %0d bad bursts, lines %0d full, %0d+%0d rmw halves, %0d read",
              bad_bursts, full_writes, rmw_reads, rmw_writes, plain_reads);
+    $display("kq_mem_port_tb: %0d answers refused in reset, %0d write halves among them",
+             reset_refusals, halves_refused);
+    if (reset_refusals < MinResetRefusals) begin
+      $display("FAIL kq_mem_port_tb: fewer than %0d refusals in reset", MinResetRefusals);
+      errors++;
+    end
     if (errors == 0) begin
       $display("PASS kq_mem_port_tb (%0d cycles, %0d epochs)", cycle, Epochs);
       $finish;

@@ -23,6 +23,7 @@ module kq_timebase_tb;
   localparam time_t StartLead = time_t'(LStart);
 
   typedef logic [NumChannels-1:0] channel_mask_t;
+  typedef logic [NumInputs-1:0] input_mask_t;
 
   typedef enum int {
     PLAN_IDLE,
@@ -35,6 +36,7 @@ module kq_timebase_tb;
   typedef struct {
     channel_mask_t mask;
     logic          clear;
+    input_mask_t   ro_clear;
     time_t         go_time;
   } accept_t;
 
@@ -53,6 +55,7 @@ module kq_timebase_tb;
   channel_mask_t                 prime;
   channel_mask_t                 go;
   channel_mask_t                 frames_clear;
+  input_mask_t                   ro_clear;
   ch_state_e                     state        [NumChannels];
   ch_state_e                     state_next   [NumChannels];
 
@@ -69,6 +72,7 @@ module kq_timebase_tb;
       .run      (run),
       .err      (err),
       .ro_window(ro_window),
+      .ro_clear (ro_clear),
       .now      (now)
   );
 
@@ -108,17 +112,19 @@ module kq_timebase_tb;
   time_t                model_now;
   time_t                start_time;
   logic          [15:0] time_hi;
-  int                   timer          [NumChannels];
-  ch_state_e            final_state    [NumChannels];
-  logic                 pending        [NumChannels];
-  logic                 pending_clear  [NumChannels];
-  time_t                go_time        [NumChannels];
+  int                   timer           [NumChannels];
+  ch_state_e            final_state     [NumChannels];
+  logic                 pending         [NumChannels];
+  logic                 pending_clear   [NumChannels];
+  input_mask_t          pending_ro      [NumChannels];
+  time_t                go_time         [NumChannels];
 
-  accept_t              accept_at      [int];
-  refusal_t             refusal_at     [int];
+  accept_t              accept_at       [int];
+  refusal_t             refusal_at      [int];
   channel_mask_t        expect_prime;
   channel_mask_t        expect_go;
   channel_mask_t        expect_clear;
+  input_mask_t          expect_ro_clear;
   logic                 expect_err;
   refusal_t             expect_refusal;
   logic                 expect_ack;
@@ -133,10 +139,11 @@ module kq_timebase_tb;
   int                   start_percent;
 
   // coverage
-  int                   cover_code     [          3];
+  int                   cover_code      [          3];
   int                   cover_accept;
   int                   cover_go;
   int                   cover_clear;
+  int                   cover_ro_clear  [  NumInputs];
   int                   cover_cancel;
   int                   cover_edge;
   int                   cover_wrap;
@@ -151,18 +158,19 @@ module kq_timebase_tb;
   endfunction
 
   task automatic reset_model();
-    model_now    = '0;
-    start_time   = '0;
-    time_hi      = '0;
-    expect_prime = '0;
-    expect_go    = '0;
-    expect_clear = '0;
-    expect_err   = 1'b0;
-    expect_ack   = 1'b0;
-    expect_rdata = '0;
-    plan_step    = PLAN_IDLE;
-    gap          = RequestGap;
-    jump_at      = (cycle < ResetCycles || $urandom_range(1) == 0) ? cycle + JumpDelay : -1;
+    model_now       = '0;
+    start_time      = '0;
+    time_hi         = '0;
+    expect_prime    = '0;
+    expect_go       = '0;
+    expect_clear    = '0;
+    expect_ro_clear = '0;
+    expect_err      = 1'b0;
+    expect_ack      = 1'b0;
+    expect_rdata    = '0;
+    plan_step       = PLAN_IDLE;
+    gap             = RequestGap;
+    jump_at         = (cycle < ResetCycles || $urandom_range(1) == 0) ? cycle + JumpDelay : -1;
     accept_at.delete();
     refusal_at.delete();
     for (int c = 0; c < NumChannels; c++) begin
@@ -171,6 +179,7 @@ module kq_timebase_tb;
       final_state[c]   = CH_DONE;
       pending[c]       = 1'b0;
       pending_clear[c] = 1'b0;
+      pending_ro[c]    = '0;
     end
   endtask
 
@@ -210,6 +219,11 @@ module kq_timebase_tb;
     if (prime !== expect_prime || go !== expect_go || frames_clear !== expect_clear) begin
       $display("FAIL cycle %0d: prime %b go %b clear %b, expected %b %b %b", cycle, prime, go,
                frames_clear, expect_prime, expect_go, expect_clear);
+      errors++;
+    end
+    if (ro_clear !== expect_ro_clear) begin
+      $display("FAIL cycle %0d: readout clear %b with go %b, expected %b", cycle, ro_clear, go,
+               expect_ro_clear);
       errors++;
     end
     if (run.busy !== busy || run.halted !== halted || run.done !== done ||
@@ -314,23 +328,24 @@ module kq_timebase_tb;
     accept_t              accepted;
     refusal_t             refusal;
 
-    checking      = 1'b0;
-    ro_window     = '0;
-    ro_percent    = 0;
-    start_percent = 50;
-    cover_code    = '{0, 0, 0};
-    cover_accept  = 0;
-    cover_go      = 0;
-    cover_clear   = 0;
-    cover_cancel  = 0;
-    cover_edge    = 0;
-    cover_wrap    = 0;
-    jump_phase    = 0;
-    regs.valid    = 1'b0;
-    regs.write    = 1'b0;
-    regs.addr     = '0;
-    regs.wdata    = '0;
-    regs.wstrb    = '1;
+    checking       = 1'b0;
+    ro_window      = '0;
+    ro_percent     = 0;
+    start_percent  = 50;
+    cover_code     = '{0, 0, 0};
+    cover_accept   = 0;
+    cover_go       = 0;
+    cover_clear    = 0;
+    cover_ro_clear = '{0, 0};
+    cover_cancel   = 0;
+    cover_edge     = 0;
+    cover_wrap     = 0;
+    jump_phase     = 0;
+    regs.valid     = 1'b0;
+    regs.write     = 1'b0;
+    regs.addr      = '0;
+    regs.wdata     = '0;
+    regs.wstrb     = '1;
     reset_model();
 
     forever begin
@@ -439,6 +454,7 @@ module kq_timebase_tb;
           if (code == ERR_NONE) begin
             accepted.mask = mask;
             accepted.clear = clear;
+            accepted.ro_clear = regs.wdata[StartRoClearLsb+:NumInputs];
             accepted.go_time = (absolute ? start_time : model_now + StartLead - 1'b1) - time_t'(2);
             accept_at[cycle+2] = accepted;
             cover_accept++;
@@ -470,8 +486,12 @@ module kq_timebase_tb;
         end
       end
       expect_clear = '0;
+      expect_ro_clear = '0;
       for (int c = 0; c < NumChannels; c++) begin
         expect_clear[c] = expect_go[c] && pending_clear[c];
+        if (expect_go[c]) begin
+          expect_ro_clear |= pending_ro[c];
+        end
       end
       if (accept_at.exists(cycle)) begin
         accepted = accept_at[cycle];
@@ -480,9 +500,14 @@ module kq_timebase_tb;
           if (accepted.mask[c]) begin
             pending[c]       = 1'b1;
             pending_clear[c] = accepted.clear;
+            pending_ro[c]    = accepted.ro_clear;
             go_time[c]       = accepted.go_time;
           end
         end
+      end
+
+      for (int i = 0; i < NumInputs; i++) begin
+        cover_ro_clear[i] += int'(ro_clear[i]);
       end
 
       // Channels, as the issue engines would move them
@@ -550,9 +575,11 @@ module kq_timebase_tb;
              cover_code[1], cover_code[2]);
     $display("go %0d, with clear %0d, cancelled %0d, at the time limit %0d, wraps %0d", cover_go,
              cover_clear, cover_cancel, cover_edge, cover_wrap);
+    $display("readout clears %0d and %0d", cover_ro_clear[0], cover_ro_clear[1]);
     if (cover_accept < MinCover || cover_code[0] < MinCover || cover_code[1] < MinCover ||
         cover_code[2] < MinCover || cover_go < MinCover || cover_clear < MinCover ||
-        cover_cancel < MinCover || cover_edge < MinCover || cover_wrap == 0) begin
+        cover_cancel < MinCover || cover_edge < MinCover || cover_wrap == 0 ||
+        cover_ro_clear[0] < MinCover || cover_ro_clear[1] < MinCover) begin
       $display("FAIL kq_timebase_tb: coverage below %0d", MinCover);
       errors++;
     end
