@@ -1,0 +1,13 @@
+rtl/common/kq_pkg.sv
+rtl/readout/kq_ro_pkg.sv
+rtl/common/kq_window_if.sv
+rtl/common/kq_result_if.sv
+rtl/common/kq_mem_if.sv
+rtl/common/kq_reg_if.sv
+rtl/common/kq_err_if.sv
+-y rtl/readout
+-y rtl/nco
+-y rtl/common
+-y rtl/models
++libext+.sv
+dv/sva/kq_ro_demod_chk.sv
