@@ -13,3 +13,5 @@ dv/sva/kq_mem_port_chk.sv
 dv/sva/kq_timebase_chk.sv
 dv/sva/kq_trigger_chk.sv
 dv/sva/kq_errlog_chk.sv
+dv/sva/kq_ro_demod_chk.sv
+dv/sva/kq_meas_chk.sv

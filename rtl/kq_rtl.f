@@ -39,4 +39,16 @@ rtl/host/kq_mem_port.sv
 rtl/periph/kq_timebase.sv
 rtl/periph/kq_trigger.sv
 rtl/periph/kq_errlog.sv
+rtl/readout/kq_ro_pkg.sv
+rtl/readout/kq_ro_regs.sv
+rtl/readout/kq_weight_mem.sv
+rtl/readout/kq_ro_nco.sv
+rtl/readout/kq_ddc.sv
+rtl/readout/kq_integrator.sv
+rtl/readout/kq_discriminator.sv
+rtl/readout/kq_charge_sense.sv
+rtl/readout/kq_ro_demod.sv
+rtl/meas/kq_rdo_arb.sv
+rtl/meas/kq_outcome.sv
+rtl/meas/kq_meas.sv
 rtl/top/kq_top.sv

@@ -93,18 +93,23 @@ module kq_top
   // Interconnect
   // ===========================================================================
 
-  localparam int NumRegTargets = 4 + NumChannels;
+  localparam int NumRegTargets = 7 + NumChannels;
   localparam int RegTimebase = 0;
   localparam int RegTrigger = 1;
   localparam int RegErrlog = 2;
   localparam int RegEnv = 3;
-  localparam int RegChannel0 = 4;
+  localparam int RegReadout0 = 4;
+  localparam int RegMeas = 6;
+  localparam int RegChannel0 = 7;
 
   localparam logic [RegAddrWidth-1:0] RegTargetBase[NumRegTargets] = '{
       RegTimebaseBase,
       RegTriggerBase,
       RegErrlogBase,
       RegEnvBase,
+      RegReadoutBase + 16'h0000,
+      RegReadoutBase + 16'h0100,
+      RegMeasBase,
       RegChannelBase + 16'h0000,
       RegChannelBase + 16'h0100,
       RegChannelBase + 16'h0200,
@@ -116,11 +121,17 @@ module kq_top
   };
 
   logic [TimeWidth-1:0] now;
+  logic [NumInputs-1:0] ro_window;
+  logic [NumInputs-1:0] ro_clear;
+  logic [NumInputs-1:0] ro_in_reset;
 
   kq_reg_if host_bus ();
   kq_reg_if reg_bus[NumRegTargets] ();
   kq_mem_if prog_mem[NumChannels] ();
   kq_mem_if env_mem_bus ();
+  kq_mem_if weight_mem[NumInputs] ();
+  kq_window_if window_bus[NumInputs] ();
+  kq_result_if result_bus[NumInputs] ();
   kq_env_if env_bus[NumChannels] ();
   kq_start_if start_bus[NumChannels] ();
   kq_trig_if trig_bus[NumChannels] ();
@@ -200,6 +211,7 @@ module kq_top
       .s_axi_rready (s_axi_rready),
       .prog         (prog_mem),
       .env          (env_mem_bus),
+      .weights      (weight_mem),
       .err          (err_bus[SRC_HOST_MEM])
   );
 
@@ -218,13 +230,15 @@ module kq_top
   // ===========================================================================
 
   kq_timebase u_timebase (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .regs  (reg_bus[RegTimebase]),
-      .starts(start_bus),
-      .run   (run_bus),
-      .err   (err_bus[SRC_TIMEBASE]),
-      .now   (now)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .regs     (reg_bus[RegTimebase]),
+      .starts   (start_bus),
+      .run      (run_bus),
+      .err      (err_bus[SRC_TIMEBASE]),
+      .ro_window(ro_window),
+      .ro_clear (ro_clear),
+      .now      (now)
   );
 
   kq_trigger u_trigger (
@@ -281,23 +295,47 @@ module kq_top
   end
 
   // ===========================================================================
+  // Readout and measurement
+  // ===========================================================================
+
+  for (genvar i = 0; i < NumInputs; i++) begin : g_readout
+    kq_ro_demod #(
+        .InputIndex(i)
+    ) u_ro_demod (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .adc_data   (adc_data_i[i]),
+        .adc_oor    (adc_oor_i[i]),
+        .nco_clear  (ro_clear[i]),
+        .window     (window_bus[i]),
+        .result     (result_bus[i]),
+        .weights    (weight_mem[i]),
+        .regs       (reg_bus[RegReadout0+i]),
+        .err        (err_bus[int'(SRC_RO0)+i]),
+        .window_open(ro_window[i]),
+        .in_reset   (ro_in_reset[i])
+    );
+  end
+
+  kq_meas u_meas (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .regs   (reg_bus[RegMeas]),
+      .rdo    (rdo_bus),
+      .windows(window_bus),
+      .results(result_bus),
+      .outcome(outcome_bus),
+      .err    (err_bus[SRC_MEAS])
+  );
+
+  // ===========================================================================
   // Units not built in this release
   // ===========================================================================
 
-  // outcome register, no result ever valid
-  assign outcome_bus.value         = '0;
-  assign outcome_bus.valid         = '0;
-  assign outcome_bus.invalid       = '0;
-  assign outcome_bus.pending       = '0;
-  assign outcome_bus.default_value = '0;
-  assign outcome_bus.delivered     = '0;
-
-  // readout and measurement error sources
-  for (genvar s = int'(SRC_RO0); s <= int'(SRC_CAPTURE); s++) begin : g_err_tie
-    assign err_bus[s].valid  = 1'b0;
-    assign err_bus[s].code   = ERR_NONE;
-    assign err_bus[s].detail = '0;
-  end
+  // capture error source
+  assign err_bus[SRC_CAPTURE].valid  = 1'b0;
+  assign err_bus[SRC_CAPTURE].code   = ERR_NONE;
+  assign err_bus[SRC_CAPTURE].detail = '0;
 
   // capture master idle
   assign m_axi_awid    = '0;
@@ -312,6 +350,14 @@ module kq_top
   assign m_axi_wstrb   = '0;
   assign m_axi_wlast   = 1'b0;
   assign m_axi_wvalid  = 1'b0;
-  assign m_axi_bready  = 1'b0;
+
+  // BREADY is high outside reset, so no response can ever be held off
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      m_axi_bready <= 1'b0;
+    end else begin
+      m_axi_bready <= 1'b1;
+    end
+  end
 
 endmodule

@@ -5,3 +5,7 @@
 
 // The package holds constants for every unit, and a bench uses few of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/common/kq_pkg.sv"
+
+// The readout package is compiled with the full file list, but a channel-only
+// bench instantiates no readout module.
+lint_off -rule UNUSEDPARAM -file "*rtl/readout/kq_ro_pkg.sv"
