@@ -93,14 +93,15 @@ module kq_top
   // Interconnect
   // ===========================================================================
 
-  localparam int NumRegTargets = 7 + NumChannels;
+  localparam int NumRegTargets = 8 + NumChannels;
   localparam int RegTimebase = 0;
   localparam int RegTrigger = 1;
   localparam int RegErrlog = 2;
   localparam int RegEnv = 3;
   localparam int RegReadout0 = 4;
   localparam int RegMeas = 6;
-  localparam int RegChannel0 = 7;
+  localparam int RegStats = 7;
+  localparam int RegChannel0 = 8;
 
   localparam logic [RegAddrWidth-1:0] RegTargetBase[NumRegTargets] = '{
       RegTimebaseBase,
@@ -110,6 +111,7 @@ module kq_top
       RegReadoutBase + 16'h0000,
       RegReadoutBase + 16'h0100,
       RegMeasBase,
+      RegMeasBase + 16'h0100,
       RegChannelBase + 16'h0000,
       RegChannelBase + 16'h0100,
       RegChannelBase + 16'h0200,
@@ -326,6 +328,14 @@ module kq_top
       .results(result_bus),
       .outcome(outcome_bus),
       .err    (err_bus[SRC_MEAS])
+  );
+
+  kq_stats u_stats (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .outcome(outcome_bus),
+      .results(result_bus),
+      .regs   (reg_bus[RegStats])
   );
 
   // ===========================================================================
