@@ -1,0 +1,306 @@
+// =============================================================================
+// kq_bench.cpp : cycle loop, output checks and test summary
+// =============================================================================
+
+#include "kq_bench.h"
+
+#include <cstdio>
+#include <fstream>
+
+namespace kq {
+
+namespace {
+
+constexpr size_t SampleRing = 4096;
+constexpr int IrqSlack = 4;
+constexpr int InitialReset = 8;
+constexpr uint64_t DacReportLimit = 5;
+constexpr uint64_t CaptureReadyDelay = 8;
+
+}  // namespace
+
+Bench::Bench(const BenchOptions& bench_options, int argc, char** argv)
+    : rng(bench_options.seed * 0x9e3779b97f4a7c15ull + 1), options(bench_options) {
+  dut_ = make_dut(options.seed, argc, argv);
+  samples_.assign(NumChannels, std::vector<SampleRecord>(SampleRing, SampleRecord{0, 0, 0, 0}));
+  reset_left_ = InitialReset;
+  model.set_trace(options.verbose);
+  model.begin_cycle();
+}
+
+Bench::~Bench() = default;
+
+// =============================================================================
+// Cycle
+// =============================================================================
+
+void Bench::step() {
+  Inputs& in = in_;
+  in.rst_n = reset_left_ == 0;
+
+  // host drivers
+  in.axil_awvalid = in.axil_wvalid = in.axil_arvalid = false;
+  in.axi_awvalid = in.axi_wvalid = in.axi_arvalid = false;
+  in.axil_bready = in.axil_rready = in.axi_bready = in.axi_rready = false;
+  if (in.rst_n) {
+    lite.drive(&in);
+    mem.drive(&in);
+  } else {
+    lite.drop();
+    mem.drop();
+  }
+
+  // triggers
+  unsigned trig = trig_levels_;
+  for (auto pulse = trigger_pulses_.begin(); pulse != trigger_pulses_.end();) {
+    if (cycle() >= pulse->to) {
+      pulse = trigger_pulses_.erase(pulse);
+      continue;
+    }
+    if (cycle() >= pulse->from) trig |= 1u << pulse->trigger;
+    ++pulse;
+  }
+  in.trig = trig;
+
+  // unused converter and capture inputs
+  for (int input = 0; input < NumInputs; ++input) {
+    for (int lane = 0; lane < AdcLanes; ++lane) in.adc_data[input][lane] = rng() & 0xffff;
+  }
+  in.adc_oor = chance(2) ? rng() & 3 : 0;
+  in.cap_awready = chance(50);
+  in.cap_wready = chance(50);
+  in.cap_bvalid = false;
+
+  dut_->set(in);
+  Outputs out;
+  dut_->get(&out);
+  check_outputs(in, out);
+  if (in.rst_n) {
+    lite.observe(in, out);
+    mem.observe(in, out);
+  }
+  dut_->edge();
+  const std::string error = dut_->error();
+  if (!error.empty()) fail(error);
+
+  model.end_cycle(in.rst_n, trig);
+  ++cycles_since_reset_;
+  if (!in.rst_n) {
+    --reset_left_;
+    seen_reset_edge_ = true;
+    cycles_since_reset_ = 0;
+    pulses_.clear();
+  }
+  model.begin_cycle();
+  for (const std::string& problem : model.take_errors()) fail("model: " + problem);
+  for (const std::string& text : model.take_notes()) note(text);
+  lite.settle();
+
+  for (const PulseRecord& pulse : model.take_pulses()) pulses_.push_back(pulse);
+  check_pulses();
+
+  if (cycle() >= options.limit) fail("watchdog: test still running after " +
+                                     std::to_string(options.limit) + " cycles");
+}
+
+void Bench::run(uint64_t cycles) {
+  for (uint64_t count = 0; count < cycles && !stopped_; ++count) step();
+}
+
+bool Bench::wait_idle(uint64_t limit) {
+  for (uint64_t count = 0; count < limit && !stopped_; ++count) {
+    if (lite.idle() && mem.idle()) return true;
+    step();
+  }
+  if (!stopped_ && !(lite.idle() && mem.idle())) fail("host traffic did not complete");
+  return !stopped_;
+}
+
+// =============================================================================
+// Stimulus
+// =============================================================================
+
+void Bench::reset(int cycles) { reset_left_ = cycles < 1 ? 1 : cycles; }
+
+void Bench::trigger_pulse(int trigger, uint64_t from_cycle, uint64_t length) {
+  trigger_pulses_.push_back({trigger, from_cycle, from_cycle + length});
+}
+
+void Bench::trigger_level(int trigger, bool level) {
+  if (level) {
+    trig_levels_ |= 1u << trigger;
+  } else {
+    trig_levels_ &= ~(1u << trigger);
+  }
+}
+
+// =============================================================================
+// Checks
+// =============================================================================
+
+void Bench::check_outputs(const Inputs& in, const Outputs& out) {
+  if (!seen_reset_edge_) return;
+  const uint64_t here = cycle();
+
+  // DAC lanes
+  for (int channel = 0; channel < NumChannels; ++channel) {
+    for (int lane = 0; lane < Lanes; ++lane) {
+      const int32_t model_i = model.dac_i(channel, lane);
+      const int32_t model_q = model.dac_q(channel, lane);
+      const int16_t dut_i = out.dac_i[channel][lane];
+      const int16_t dut_q = out.dac_q[channel][lane];
+      samples_[channel][(4 * here + lane) % SampleRing] = {
+          dut_i, dut_q, static_cast<int16_t>(model_i), static_cast<int16_t>(model_q)};
+      dac_checked_ += 2;
+      if (dut_i != model_i || dut_q != model_q) {
+        char text[240];
+        snprintf(text, sizeof text,
+                 "DAC mismatch cycle %llu time %llu channel %d lane %d: I expected %d seen %d, "
+                 "Q expected %d seen %d",
+                 static_cast<unsigned long long>(here), static_cast<unsigned long long>(now()),
+                 channel, lane, model_i, dut_i, model_q, dut_q);
+        fail_dac(std::string(text) + " [" + model.describe(channel) + "]");
+      }
+    }
+  }
+  if (options.capture_channel >= 0) {
+    for (int lane = 0; lane < Lanes; ++lane) {
+      capture_.push_back(out.dac_i[options.capture_channel][lane]);
+      capture_.push_back(out.dac_q[options.capture_channel][lane]);
+    }
+  }
+
+  // The interrupt latency is not specified, so irq_o may follow the
+  // model's value by a few cycles.
+  irq_history_.push_front(model.irq());
+  if (irq_history_.size() > IrqSlack + 1) irq_history_.pop_back();
+  bool irq_ok = false;
+  for (bool value : irq_history_) irq_ok |= value == out.irq;
+  if (!irq_ok) {
+    fail(std::string("irq_o is ") + (out.irq ? "1" : "0") + " but the model's causes give " +
+         (model.irq() ? "1" : "0") + " for the last " + std::to_string(IrqSlack + 1) + " cycles");
+  }
+
+  // capture port is not built
+  if (out.cap_awvalid || out.cap_wvalid) fail("capture master raised AWVALID or WVALID");
+
+  // handshake outputs while rst_n is low
+  if (model.in_reset() && !in.rst_n) {
+    const std::pair<const char*, bool> handshakes[] = {
+        {"s_axil_awready", out.axil_awready}, {"s_axil_wready", out.axil_wready},
+        {"s_axil_bvalid", out.axil_bvalid},   {"s_axil_arready", out.axil_arready},
+        {"s_axil_rvalid", out.axil_rvalid},   {"s_axi_awready", out.axi_awready},
+        {"s_axi_wready", out.axi_wready},     {"s_axi_bvalid", out.axi_bvalid},
+        {"s_axi_arready", out.axi_arready},   {"s_axi_rvalid", out.axi_rvalid},
+        {"m_axi_bready", out.cap_bready && check_capture_ready}};
+    std::string high;
+    for (const auto& [name, value] : handshakes) {
+      if (value) high += std::string(" ") + name;
+    }
+    if (!high.empty()) fail("high in reset:" + high);
+  }
+  // How soon BREADY rises after reset is not specified.
+  if (check_capture_ready && cycles_since_reset_ >= CaptureReadyDelay && !out.cap_bready) {
+    fail("capture master BREADY is low");
+  }
+}
+
+void Bench::check_pulses() {
+  while (!pulses_.empty()) {
+    const PulseRecord& pulse = pulses_.front();
+    const uint64_t first = 4 * (pulse.cycle + LOut) + pulse.skew;
+    if (4 * cycle() <= first + 8) break;
+    const std::vector<SampleRecord>& ring = samples_[pulse.channel];
+    const SampleRecord& at = ring[first % SampleRing];
+    const SampleRecord& before = ring[(first - 1) % SampleRing];
+    const bool visible = at.model_i != before.model_i || at.model_q != before.model_q;
+    if (visible && count_pulses) {
+      ++pulses_checked;
+      if (at.dut_i != at.model_i || at.dut_q != at.model_q || before.dut_i != before.model_i ||
+          before.dut_q != before.model_q) {
+        ++pulses_misplaced;
+      }
+    }
+    pulses_.pop_front();
+  }
+}
+
+// =============================================================================
+// Failures and summary
+// =============================================================================
+
+void Bench::fail(const std::string& message) {
+  if (stopped_) return;
+  char prefix[80];
+  snprintf(prefix, sizeof prefix, "cycle %llu time %llu: ", static_cast<unsigned long long>(cycle()),
+           static_cast<unsigned long long>(now()));
+  printf("ERROR %s%s\n", prefix, message.c_str());
+  if (first_failure_.empty()) first_failure_ = prefix + message;
+  ++failures_;
+  stopped_ = true;
+}
+
+void Bench::fail_dac(const std::string& message) {
+  ++dac_mismatches_;
+  if (dac_mismatches_ <= DacReportLimit) printf("ERROR %s\n", message.c_str());
+  if (first_failure_.empty()) first_failure_ = message;
+  if (dac_mismatches_ == 1) ++failures_;
+}
+
+void Bench::note(const std::string& message) {
+  if (options.verbose) {
+    printf("note cycle %llu: %s\n", static_cast<unsigned long long>(cycle()), message.c_str());
+  }
+}
+
+void Bench::write_capture() {
+  if (options.capture_channel < 0 || options.capture_file.empty()) return;
+
+  // NumPy .npy, version 1.0, int16 little-endian, shape (samples, 2) as I, Q
+  const size_t samples = capture_.size() / 2;
+  std::string header = "{'descr': '<i2', 'fortran_order': False, 'shape': (" +
+                       std::to_string(samples) + ", 2), }";
+  const size_t total = 10 + header.size() + 1;
+  header.append((64 - total % 64) % 64, ' ');
+  header.push_back('\n');
+  std::ofstream file(options.capture_file, std::ios::binary);
+  const char magic[] = {'\x93', 'N', 'U', 'M', 'P', 'Y', 1, 0};
+  file.write(magic, sizeof magic);
+  const uint16_t length = static_cast<uint16_t>(header.size());
+  const char length_bytes[] = {static_cast<char>(length & 0xff), static_cast<char>(length >> 8)};
+  file.write(length_bytes, 2);
+  file.write(header.data(), static_cast<std::streamsize>(header.size()));
+  for (int16_t value : capture_) {
+    const char bytes[] = {static_cast<char>(value & 0xff), static_cast<char>((value >> 8) & 0xff)};
+    file.write(bytes, 2);
+  }
+  if (!file) {
+    printf("ERROR capture file %s could not be written\n", options.capture_file.c_str());
+    ++failures_;
+  } else {
+    printf("capture: %zu samples of channel %d in %s\n", samples, options.capture_channel,
+           options.capture_file.c_str());
+  }
+}
+
+int Bench::finish(const std::string& name) {
+  write_capture();
+  if (count_pulses) {
+    printf("first-sample index: %llu pulses checked, %llu misplaced\n",
+           static_cast<unsigned long long>(pulses_checked),
+           static_cast<unsigned long long>(pulses_misplaced));
+  }
+  if (dac_mismatches_ > 0) {
+    printf("DAC: %llu of %llu samples differ\n", static_cast<unsigned long long>(dac_mismatches_),
+           static_cast<unsigned long long>(dac_checked_));
+  }
+  const bool pass = failures_ == 0;
+  printf("%s %s seed %llu (%s): %llu cycles, %llu DAC samples checked%s%s\n",
+         pass ? "PASS" : "FAIL", name.c_str(), static_cast<unsigned long long>(options.seed),
+         dut_->kind(), static_cast<unsigned long long>(cycle()),
+         static_cast<unsigned long long>(dac_checked_), pass ? "" : ", first failure: ",
+         pass ? "" : first_failure_.c_str());
+  return pass ? 0 : 1;
+}
+
+}  // namespace kq

@@ -1,0 +1,222 @@
+// =============================================================================
+// kq_bench.h : cycle loop, host drivers and output checks
+// =============================================================================
+
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "kq_model.h"
+#include "kq_ports.h"
+
+namespace kq {
+
+class Bench;
+
+// =============================================================================
+// AXI4-Lite master
+// =============================================================================
+
+struct LiteOp {
+  bool write = false;
+  uint32_t address = 0;
+  uint32_t data = 0;
+  unsigned strobe = 0xf;
+  bool log_probe = false;
+
+  bool accepted = false;
+  bool expected_known = false;
+  bool done = false;
+  bool dropped = false;
+  uint64_t presented_cycle = 0;
+  uint64_t accept_cycle = 0;
+  uint64_t accept_time = 0;
+  uint64_t done_cycle = 0;
+  int ticket = 0;
+  unsigned resp = 0;
+  uint32_t rdata = 0;
+  RegResult expected;
+};
+
+using LiteHandle = std::shared_ptr<LiteOp>;
+
+class LiteMaster {
+ public:
+  explicit LiteMaster(Bench* bench) : bench_(bench) {}
+  LiteHandle write(uint32_t address, uint32_t data, unsigned strobe = 0xf);
+  LiteHandle read(uint32_t address, bool log_probe = false);
+  bool idle() const;
+  void drive(Inputs* in);
+  void observe(const Inputs& in, const Outputs& out);
+  void settle();
+  void drop();
+
+ private:
+  void finish(const LiteHandle& op);
+
+  Bench* bench_;
+  std::deque<LiteHandle> queue_;
+  LiteHandle write_;
+  LiteHandle read_;
+  int w_delay_ = 0;
+  std::deque<LiteHandle> inflight_;
+  std::vector<LiteHandle> checking_;
+  bool bready_ = true;
+  bool rready_ = true;
+};
+
+// =============================================================================
+// AXI4 master on the memory port
+// =============================================================================
+
+struct MemOp {
+  bool write = false;
+  uint32_t address = 0;
+  unsigned length = 0;  // AxLEN
+  unsigned size = 3;
+  unsigned burst = BurstIncr;
+  unsigned id = 0;
+  std::vector<uint64_t> data;
+  std::vector<unsigned> strobe;
+
+  bool aw_done = false;
+  unsigned beats_sent = 0;
+  unsigned beats_seen = 0;
+  int handle = 0;
+  bool done = false;
+  bool dropped = false;
+  uint64_t presented_cycle = 0;
+  uint64_t accept_cycle = 0;
+  uint64_t done_cycle = 0;
+  std::vector<uint64_t> w_cycles;
+  unsigned resp = 0;
+  std::vector<unsigned> rresp;
+  std::vector<uint64_t> rdata;
+};
+
+using MemHandle = std::shared_ptr<MemOp>;
+
+class MemMaster {
+ public:
+  explicit MemMaster(Bench* bench) : bench_(bench) {}
+  MemHandle write(uint32_t address, const std::vector<uint64_t>& data,
+                  const std::vector<unsigned>& strobe, unsigned size = 3,
+                  unsigned burst = BurstIncr);
+  MemHandle read(uint32_t address, unsigned beats, unsigned size = 3, unsigned burst = BurstIncr);
+  bool idle() const;
+  void drive(Inputs* in);
+  void observe(const Inputs& in, const Outputs& out);
+  void drop();
+
+ private:
+  Bench* bench_;
+  std::deque<MemHandle> write_queue_;
+  std::deque<MemHandle> read_queue_;
+  MemHandle aw_;
+  MemHandle ar_;
+  std::deque<MemHandle> w_order_;
+  std::deque<MemHandle> b_order_;
+  std::deque<MemHandle> r_order_;
+  bool w_valid_ = false;
+  bool bready_ = true;
+  bool rready_ = true;
+};
+
+// =============================================================================
+// Bench
+// =============================================================================
+
+struct BenchOptions {
+  uint64_t seed = 1;
+  bool gaps = false;          // random gaps on VALID
+  bool backpressure = false;  // random BREADY and RREADY
+  uint64_t limit = 400000;    // watchdog, in cycles
+  int capture_channel = -1;
+  std::string capture_file;
+  bool verbose = false;
+};
+
+class Bench {
+ public:
+  Bench(const BenchOptions& options, int argc, char** argv);
+  ~Bench();
+
+  // one clock cycle
+  void step();
+  void run(uint64_t cycles);
+  bool wait_idle(uint64_t limit = 100000);
+
+  // stimulus
+  void reset(int cycles);
+  void trigger_pulse(int trigger, uint64_t from_cycle, uint64_t length);
+  void trigger_level(int trigger, bool level);
+
+  // failures
+  void fail(const std::string& message);
+  void fail_dac(const std::string& message);
+  bool stopped() const { return stopped_; }
+  bool failed() const { return failures_ > 0; }
+  void note(const std::string& message);
+
+  // results
+  int finish(const std::string& name);
+
+  Model model;
+  LiteMaster lite{this};
+  MemMaster mem{this};
+  std::mt19937_64 rng;
+  BenchOptions options;
+  bool gaps = false;
+  bool backpressure = false;
+  bool check_capture_ready = false;
+  uint64_t cycle() const { return model.cycle(); }
+  uint64_t now() const { return model.time_base(); }
+  bool in_reset() const { return reset_left_ > 0 || model.in_reset(); }
+  bool chance(unsigned percent) { return rng() % 100 < percent; }
+  uint64_t pulses_checked = 0;
+  uint64_t pulses_misplaced = 0;
+  bool count_pulses = false;
+
+ private:
+  struct SampleRecord {
+    int16_t dut_i;
+    int16_t dut_q;
+    int16_t model_i;
+    int16_t model_q;
+  };
+
+  struct TriggerPulse {
+    int trigger;
+    uint64_t from;
+    uint64_t to;
+  };
+
+  void check_outputs(const Inputs& in, const Outputs& out);
+  void check_pulses();
+  void write_capture();
+
+  std::unique_ptr<Dut> dut_;
+  Inputs in_;
+  int reset_left_ = 0;
+  bool seen_reset_edge_ = false;
+  uint64_t cycles_since_reset_ = 0;
+  unsigned trig_levels_ = 0;
+  std::vector<TriggerPulse> trigger_pulses_;
+  std::deque<bool> irq_history_;
+  std::vector<std::vector<SampleRecord>> samples_;
+  std::deque<PulseRecord> pulses_;
+  std::vector<int16_t> capture_;
+
+  bool stopped_ = false;
+  int failures_ = 0;
+  uint64_t dac_mismatches_ = 0;
+  uint64_t dac_checked_ = 0;
+  std::string first_failure_;
+};
+
+}  // namespace kq

@@ -1,0 +1,328 @@
+// =============================================================================
+// kq_random.cpp : eight-channel random programs from a seed
+// =============================================================================
+
+#include <algorithm>
+#include <cstdio>
+
+#include "kq_script.h"
+
+namespace kq {
+
+namespace {
+
+constexpr int EnvSamples = 512;
+constexpr uint32_t BarTimeout = 20000;
+
+class RandomTest {
+ public:
+  explicit RandomTest(Bench* bench) : bench_(*bench), rng_(bench->rng), loader_(bench) {}
+  int run();
+
+ private:
+  uint64_t pick(uint64_t count) { return rng_() % count; }
+  bool chance(unsigned percent) { return pick(100) < percent; }
+  uint64_t word(const std::string& mnemonic, const AsmFields& fields);
+  void write_reg(uint32_t address, uint32_t data);
+  void setup();
+  void channel_settings();
+  std::vector<uint64_t> program(int channel, const std::vector<unsigned>& barriers,
+                                size_t segment_length);
+  void start_run();
+  void traffic();
+  void pop_log();
+  void finish_checks();
+
+  Bench& bench_;
+  std::mt19937_64& rng_;
+  Loader loader_;
+  unsigned env_count_ = 0;
+  unsigned widths_[NumTriggers] = {};
+  unsigned armed_ = 0;
+  bool conditional_[NumChannels] = {};
+};
+
+uint64_t RandomTest::word(const std::string& mnemonic, const AsmFields& fields) {
+  uint64_t result = 0;
+  std::string problem;
+  if (!assemble(mnemonic, fields, &result, &problem)) bench_.fail("generator: " + problem);
+  return result;
+}
+
+void RandomTest::write_reg(uint32_t address, uint32_t data) {
+  LiteHandle op = bench_.lite.write(address, data);
+  while (!op->done && !bench_.stopped()) bench_.step();
+}
+
+// =============================================================================
+// Setup
+// =============================================================================
+
+void RandomTest::setup() {
+  // envelope samples as a clamped random walk
+  std::vector<uint64_t> words(EnvSamples / 4, 0);
+  int64_t level = 0;
+  for (int sample = 0; sample < EnvSamples; ++sample) {
+    level = std::clamp<int64_t>(level + static_cast<int64_t>(pick(8001)) - 4000, -32768, 32767);
+    if (chance(3)) level = chance(50) ? 32767 : -32768;
+    words[sample / 4] |= uint64_t{static_cast<uint16_t>(level)} << (16 * (sample % 4));
+  }
+  loader_.load(MemEnvBase, words);
+
+  // descriptors
+  env_count_ = static_cast<unsigned>(4 + pick(12));
+  std::vector<uint64_t> entries;
+  for (unsigned id = 1; id <= env_count_; ++id) {
+    const uint64_t start = pick(EnvSamples - 8);
+    const uint64_t length = 1 + pick(std::min<uint64_t>(64, EnvSamples - start));
+    const uint64_t stretch = pick(16);
+    entries.push_back(start | length << 16 | stretch << 32);
+  }
+  loader_.load(MemDescBase + 8, entries);
+  write_reg(RegEnvBase + RegEnvCount, env_count_);
+
+  for (int trigger = 0; trigger < NumTriggers; ++trigger) {
+    widths_[trigger] = static_cast<unsigned>(1 + pick(6));
+    write_reg(RegTriggerBase + RegTrigWidth + 4 * trigger, widths_[trigger]);
+  }
+
+  // Pulses are at least as wide as the filter. A few glitches go into the
+  // gaps, far enough apart that their log records never meet in a slot.
+  std::vector<uint64_t> glitches;
+  for (int trigger = 0; trigger < NumTriggers; ++trigger) {
+    const uint64_t width = widths_[trigger];
+    uint64_t at = bench_.cycle() + pick(200);
+    for (int pulse = 0; pulse < 300; ++pulse) {
+      const uint64_t length = width + pick(5);
+      bench_.trigger_pulse(trigger, at, length);
+      const uint64_t glitch = at + length + width + 10;
+      bool spaced = true;
+      for (uint64_t other : glitches) spaced &= (glitch > other ? glitch - other : other - glitch) > 40;
+      if (width > 1 && glitches.size() < 6 && spaced && chance(5)) {
+        bench_.trigger_pulse(trigger, glitch, 1 + pick(width - 1));
+        glitches.push_back(glitch);
+      }
+      at += length + width + 60 + pick(300);
+    }
+  }
+}
+
+// Mode, skew and slew of every channel, kept by the active bank select
+void RandomTest::channel_settings() {
+  for (int channel = 0; channel < NumChannels; ++channel) {
+    const uint32_t base = RegChannelBase + RegChannelSpan * channel;
+    const uint32_t bank = bench_.model.active_bank(channel);
+    write_reg(base + RegChCtrl, (chance(30) ? 1 : 0) | bank << 1);
+    const unsigned skew = chance(40) ? 0 : (chance(70) ? static_cast<unsigned>(pick(16))
+                                                       : static_cast<unsigned>(pick(256)));
+    write_reg(base + RegChSkew, skew);
+    const unsigned slew = chance(40) ? 0 : static_cast<unsigned>(1 + pick(chance(50) ? 200 : 65535));
+    write_reg(base + RegChSlew, slew);
+  }
+}
+
+// =============================================================================
+// Programs
+// =============================================================================
+
+std::vector<uint64_t> RandomTest::program(int channel, const std::vector<unsigned>& barriers,
+                                          size_t segment_length) {
+  std::vector<uint64_t> words;
+  const size_t conditional_at =
+      chance(40) ? pick(segment_length * (barriers.size() + 1)) : static_cast<size_t>(-1);
+  size_t count = 0;
+
+  for (size_t segment = 0; segment <= barriers.size(); ++segment) {
+    for (size_t index = 0; index < segment_length; ++index, ++count) {
+      const uint64_t roll = pick(100);
+      int64_t duration = 1;
+      const uint64_t shape = pick(10);
+      if (shape >= 4 && shape < 8) duration = static_cast<int64_t>(2 + pick(7));
+      if (shape >= 8) duration = static_cast<int64_t>(9 + pick(52));
+
+      AsmFields fields = {{"silent", chance(20) ? 1 : 0},
+                          {"frame", static_cast<int64_t>(pick(4))},
+                          {"env", chance(35) ? 0 : static_cast<int64_t>(1 + pick(env_count_))}};
+      if (roll < 70) {
+        if (count == conditional_at) {
+          fields.emplace_back("cond", static_cast<int64_t>(1 + pick(2)));
+          fields.emplace_back("bit", static_cast<int64_t>(pick(32)));
+          conditional_[channel] = true;
+        }
+        fields.emplace_back("dur", duration);
+      }
+      if (roll < 25) {
+        const int64_t amplitude =
+            chance(5) ? (chance(50) ? -32768 : 32767) : static_cast<int64_t>(pick(65536)) - 32768;
+        fields.emplace_back("amp", amplitude);
+        words.push_back(word("sta", fields));
+      } else if (roll < 40) {
+        fields.emplace_back("freq", static_cast<int64_t>(pick(uint64_t{1} << 28)));
+        words.push_back(word("stf", fields));
+      } else if (roll < 55) {
+        fields.emplace_back("phase", static_cast<int64_t>(pick(65536)));
+        fields.emplace_back("add", static_cast<int64_t>(pick(2)));
+        words.push_back(word("stp", fields));
+      } else if (roll < 70) {
+        fields.emplace_back("amp", 4 * (static_cast<int64_t>(pick(16384)) - 8192));
+        fields.emplace_back("phase", static_cast<int64_t>(pick(16384)));
+        words.push_back(word("stap", fields));
+      } else if (roll < 97) {
+        words.push_back(word("wait", {{"dur", chance(50) ? 1 + static_cast<int64_t>(pick(4))
+                                                          : 1 + static_cast<int64_t>(pick(120))}}));
+      } else {
+        words.push_back(word("sync", {{"trig", static_cast<int64_t>(pick(NumTriggers))}}));
+      }
+    }
+    if (segment < barriers.size() && barriers[segment] != 0) {
+      words.push_back(word("bar", {{"mask", barriers[segment]}, {"timeout", BarTimeout}}));
+    }
+  }
+  words.push_back(word("end", {{"dur", static_cast<int64_t>(LSwap + pick(4))}}));
+  return words;
+}
+
+// =============================================================================
+// Run
+// =============================================================================
+
+void RandomTest::traffic() {
+  if (!bench_.lite.idle() || !chance(20)) return;
+  const int channel = static_cast<int>(pick(NumChannels));
+  const uint32_t base = RegChannelBase + RegChannelSpan * channel;
+  static const uint32_t reads[] = {RegTimebaseBase + RegTimeLo, RegTimebaseBase + RegTimeHi,
+                                   RegTimebaseBase + RegChanSummary, RegTriggerBase + RegTrigLevel,
+                                   RegGlobalBase + RegScratch, RegGlobalBase + RegId};
+  const uint64_t roll = pick(10);
+  if (roll < 4) {
+    bench_.lite.read(reads[pick(6)]);
+  } else if (roll < 7) {
+    static const uint32_t offsets[] = {RegChCtrl, RegChStatus, RegChSkew, RegChSlew,
+                                       RegChTimeout, RegChViolation, RegChClipI, RegChClipQ};
+    bench_.lite.read(base + offsets[pick(8)]);
+  } else if (roll < 8) {
+    bench_.lite.write(RegGlobalBase + RegScratch, static_cast<uint32_t>(rng_()));
+  }
+
+  // shadow-bank traffic on channels without a swap armed
+  if (bench_.mem.idle() && !((armed_ >> channel) & 1) && chance(30)) {
+    const unsigned shadow = bench_.model.active_bank(channel) ^ 1;
+    const uint32_t address = static_cast<uint32_t>(channel) * MemProgChanSpan +
+                             shadow * MemProgBankSpan + static_cast<uint32_t>(8 * pick(1000));
+    if (chance(50)) {
+      bench_.mem.write(address, {rng_(), rng_()}, {static_cast<unsigned>(pick(256)), 0xff});
+    } else {
+      bench_.mem.read(address, static_cast<unsigned>(1 + pick(3)));
+    }
+  }
+}
+
+void RandomTest::start_run() {
+  // Programs go to the active bank, and a swap program to the shadow bank of
+  // some channels, whose END then takes the swap.
+  const size_t segments = 1 + pick(4);
+  const size_t segment_length = 10 + pick(40);
+  std::vector<unsigned> barriers;
+  for (size_t segment = 1; segment < segments; ++segment) {
+    const uint64_t kind = pick(4);
+    barriers.push_back(kind == 0 ? 0 : (kind == 1 ? 0xff : (kind == 2 ? 0x3 : 0xf)));
+  }
+  armed_ = 0;
+  for (int channel = 0; channel < NumChannels; ++channel) {
+    std::vector<unsigned> own;
+    for (unsigned mask : barriers) {
+      const unsigned width = mask == 0x3 ? 2 : (mask == 0xf ? 4 : 8);
+      own.push_back(mask == 0 ? 0 : (mask << (width * (static_cast<unsigned>(channel) / width))) & 0xff);
+    }
+    const unsigned bank = bench_.model.active_bank(channel);
+    loader_.load(static_cast<uint32_t>(channel) * MemProgChanSpan + bank * MemProgBankSpan,
+                 program(channel, own, segment_length));
+    if (chance(30)) {
+      loader_.load(static_cast<uint32_t>(channel) * MemProgChanSpan + (bank ^ 1) * MemProgBankSpan,
+                   program(channel, {}, 5 + pick(10)));
+      armed_ |= 1u << channel;
+    }
+  }
+  if (chance(50)) loader_.readback_all();
+  for (int channel = 0; channel < NumChannels; ++channel) {
+    if ((armed_ >> channel) & 1) write_reg(RegChannelBase + RegChannelSpan * channel + RegChCmd, 2);
+  }
+
+  // START, immediate or absolute
+  uint32_t command = 0xff | (chance(50) ? 1u << 9 : 0);
+  if (chance(40)) {
+    const uint64_t target = bench_.now() + 40 + pick(100);
+    write_reg(RegTimebaseBase + RegStartTimeHi, static_cast<uint32_t>(target >> 32));
+    write_reg(RegTimebaseBase + RegStartTimeLo, static_cast<uint32_t>(target));
+    command |= 1u << 8;
+  }
+  write_reg(RegTimebaseBase + RegStartCmd, command);
+
+  // run until every channel has ended
+  uint64_t guard = 0;
+  while (!bench_.stopped() && guard++ < 200000) {
+    bool busy = false;
+    for (int channel = 0; channel < NumChannels; ++channel) busy |= bench_.model.busy(channel);
+    if (!busy && guard > 20) break;
+    traffic();
+    bench_.step();
+  }
+  bench_.wait_idle();
+}
+
+void RandomTest::pop_log() {
+  for (int count = 0; count < 40 && !bench_.stopped(); ++count) {
+    LiteHandle status = bench_.lite.read(RegErrlogBase + RegLogStatus);
+    while (!status->done && !bench_.stopped()) bench_.step();
+    if (bench_.stopped() || (status->rdata & 0x1f) == 0) return;
+    LiteHandle low = bench_.lite.read(RegErrlogBase + RegLogTimeLo, true);
+    LiteHandle high = bench_.lite.read(RegErrlogBase + RegLogTimeHi, true);
+    LiteHandle info = bench_.lite.read(RegErrlogBase + RegLogInfo, true);
+    while (!info->done && !bench_.stopped()) bench_.step();
+    if (bench_.stopped()) return;
+    const uint64_t time = (uint64_t{high->rdata & 0xffff} << 32) | low->rdata;
+    const std::string problem = bench_.model.log_resolve(time, info->rdata);
+    if (!problem.empty()) bench_.fail(problem);
+  }
+}
+
+void RandomTest::finish_checks() {
+  for (int channel = 0; channel < NumChannels; ++channel) {
+    const uint32_t base = RegChannelBase + RegChannelSpan * channel;
+    bench_.lite.read(base + RegChStatus);
+    bench_.lite.read(base + RegChViolation);
+    bench_.lite.read(base + RegChClipI);
+    bench_.lite.read(base + RegChClipQ);
+    if (conditional_[channel]) bench_.lite.write(base + RegChViolation, 3);
+    bench_.wait_idle();
+  }
+  bench_.lite.read(RegTimebaseBase + RegChanSummary);
+  bench_.lite.read(RegErrlogBase + RegLogSticky);
+  bench_.wait_idle();
+  pop_log();
+}
+
+int RandomTest::run() {
+  bench_.count_pulses = true;
+  bench_.run(10);
+  setup();
+  const int runs = chance(50) ? 2 : 1;
+  for (int run = 0; run < runs && !bench_.stopped(); ++run) {
+    for (bool& flag : conditional_) flag = false;
+    channel_settings();
+    start_run();
+    bench_.run(20);
+    finish_checks();
+  }
+  bench_.run(LOut + 70);
+  return bench_.failed() ? 1 : 0;
+}
+
+}  // namespace
+
+int run_random(Bench* bench) {
+  RandomTest test(bench);
+  return test.run();
+}
+
+}  // namespace kq

@@ -1,0 +1,829 @@
+// =============================================================================
+// kq_script.cpp : parser and runner of .kqt directed tests
+// =============================================================================
+
+#include "kq_script.h"
+
+#include <cmath>
+#include <cstdio>
+#include <fstream>
+#include <map>
+#include <set>
+#include <sstream>
+#include <stdexcept>
+
+namespace kq {
+
+namespace {
+
+// =============================================================================
+// Lines
+// =============================================================================
+
+struct Line {
+  int number = 0;
+  std::vector<std::string> words;
+  std::map<std::string, std::string> keys;
+  std::string text;
+};
+
+bool split_line(const std::string& raw, int number, Line* line) {
+  std::string text = raw.substr(0, raw.find('#'));
+  std::istringstream stream(text);
+  std::string word;
+  line->number = number;
+  line->text = text;
+  while (stream >> word) {
+    const size_t equals = word.find('=');
+    if (equals != std::string::npos && equals > 0) {
+      line->keys[word.substr(0, equals)] = word.substr(equals + 1);
+    } else {
+      line->words.push_back(word);
+    }
+  }
+  return !line->words.empty() || !line->keys.empty();
+}
+
+bool read_lines(const std::string& path, std::vector<Line>* lines, std::string* error) {
+  std::ifstream file(path);
+  if (!file) {
+    *error = "cannot open " + path;
+    return false;
+  }
+  std::vector<Line> raw;
+  std::string text;
+  int number = 0;
+  while (std::getline(file, text)) {
+    Line line;
+    if (split_line(text, ++number, &line)) raw.push_back(line);
+  }
+
+  // repeat blocks are unrolled here
+  std::vector<std::pair<int, std::vector<Line>>> stack;
+  stack.push_back({1, {}});
+  for (const Line& line : raw) {
+    if (!line.words.empty() && line.words[0] == "repeat") {
+      if (line.words.size() != 2) {
+        *error = "line " + std::to_string(line.number) + ": repeat takes a count";
+        return false;
+      }
+      stack.push_back({std::stoi(line.words[1]), {}});
+    } else if (!line.words.empty() && line.words[0] == "endrepeat") {
+      if (stack.size() < 2) {
+        *error = "line " + std::to_string(line.number) + ": endrepeat without repeat";
+        return false;
+      }
+      const auto block = stack.back();
+      stack.pop_back();
+      for (int count = 0; count < block.first; ++count) {
+        stack.back().second.insert(stack.back().second.end(), block.second.begin(),
+                                   block.second.end());
+      }
+    } else {
+      stack.back().second.push_back(line);
+    }
+  }
+  if (stack.size() != 1) {
+    *error = "repeat without endrepeat";
+    return false;
+  }
+  *lines = stack.back().second;
+  return true;
+}
+
+std::string hex(uint64_t value) {
+  char text[24];
+  snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+// =============================================================================
+// Runner
+// =============================================================================
+
+class Runner {
+ public:
+  explicit Runner(Bench* bench) : bench_(bench), loader_(bench) {}
+  bool run(const std::vector<Line>& lines);
+
+ private:
+  // values
+  bool number(const std::string& text, int64_t* value);
+  int64_t value(const std::string& text);
+  int64_t key(const Line& line, const std::string& name, int64_t fallback);
+  bool has(const Line& line, const std::string& name) const { return line.keys.count(name) > 0; }
+  void allow(const Line& line, const std::set<std::string>& names);
+  unsigned resp_value(const std::string& text);
+  void error(const std::string& message);
+
+  // waiting
+  void wait_for(const LiteHandle& op);
+  void wait_for(const MemHandle& op);
+
+  // commands
+  void command(const Line& line, size_t* index, const std::vector<Line>& lines);
+  void do_write(const Line& line, size_t first, bool blocking);
+  void do_read(const Line& line, size_t first, bool blocking);
+  void do_poll(const Line& line);
+  void do_start(const Line& line);
+  void do_mem(const Line& line, bool blocking);
+  void do_prog(const Line& line, size_t* index, const std::vector<Line>& lines);
+  void do_env(const Line& line);
+  void do_desc(const Line& line);
+  void do_trig(const Line& line);
+  void do_log(const Line& line);
+  void do_armrace(const Line& line);
+  void do_state(const Line& line);
+  void do_settle(const Line& line);
+  void check_resp(const std::string& what, unsigned seen, const Line& line);
+
+  struct Deadline {
+    LiteHandle lite;
+    MemHandle mem;
+    uint64_t limit;
+    int line;
+  };
+  void within(const Line& line, const LiteHandle& lite, const MemHandle& mem);
+  void check_deadlines();
+
+  void name(const Line& line, const LiteHandle& lite, const MemHandle& mem);
+  void do_align(const Line& line);
+  void do_logdrain();
+
+  Bench* bench_;
+  Loader loader_;
+  std::map<std::string, int64_t> symbols_;
+  std::vector<Deadline> deadlines_;
+  std::map<std::string, std::pair<LiteHandle, MemHandle>> named_;
+  const Line* current_ = nullptr;
+  bool broken_ = false;
+};
+
+void Runner::error(const std::string& message) {
+  if (broken_) return;
+  broken_ = true;
+  const std::string where =
+      current_ ? "line " + std::to_string(current_->number) + " (" + current_->text + "): " : "";
+  bench_->fail("test " + where + message);
+}
+
+bool Runner::number(const std::string& text, int64_t* result) {
+  if (text.empty()) return false;
+  const bool negative = text[0] == '-';
+  const std::string digits = negative ? text.substr(1) : text;
+  if (digits.empty()) return false;
+  size_t used = 0;
+  uint64_t parsed = 0;
+  try {
+    parsed = std::stoull(digits, &used, 0);
+  } catch (...) {
+    return false;
+  }
+  if (used != digits.size()) return false;
+  *result = negative ? -static_cast<int64_t>(parsed) : static_cast<int64_t>(parsed);
+  return true;
+}
+
+// Sums and differences of numbers and symbols (now, start, accept, marks).
+int64_t Runner::value(const std::string& text) {
+  int64_t total = 0;
+  int sign = 1;
+  size_t position = 0;
+  while (true) {
+    while (position < text.size() && text[position] == '-') {
+      sign = -sign;
+      ++position;
+    }
+    size_t end = position;
+    while (end < text.size() && text[end] != '+' && text[end] != '-') ++end;
+    const std::string term = text.substr(position, end - position);
+    int64_t parsed = 0;
+    unsigned code = 0;
+    if (term == "now") {
+      parsed = static_cast<int64_t>(bench_->now());
+    } else if (symbols_.count(term)) {
+      parsed = symbols_.at(term);
+    } else if (error_code(term, &code)) {
+      parsed = code;
+    } else if (!number(term, &parsed)) {
+      error("cannot read value " + text);
+      return 0;
+    }
+    total += sign * parsed;
+    if (end >= text.size()) break;
+    sign = text[end] == '-' ? -1 : 1;
+    position = end + 1;
+  }
+  return total;
+}
+
+int64_t Runner::key(const Line& line, const std::string& name, int64_t fallback) {
+  const auto found = line.keys.find(name);
+  return found == line.keys.end() ? fallback : value(found->second);
+}
+
+void Runner::allow(const Line& line, const std::set<std::string>& names) {
+  for (const auto& [name, text] : line.keys) {
+    if (!names.count(name)) error("unknown key " + name);
+  }
+}
+
+unsigned Runner::resp_value(const std::string& text) {
+  if (text == "okay") return RespOkay;
+  if (text == "slverr") return RespSlverr;
+  if (text == "decerr") return RespDecerr;
+  error("unknown response " + text);
+  return RespOkay;
+}
+
+void Runner::check_resp(const std::string& what, unsigned seen, const Line& line) {
+  if (!has(line, "resp")) return;
+  const unsigned expected = resp_value(line.keys.at("resp"));
+  if (seen != expected) error(what + " answered " + std::to_string(seen) + ", test expects " +
+                              std::to_string(expected));
+}
+
+// An access given within=N must be answered within N cycles of its issue.
+void Runner::within(const Line& line, const LiteHandle& lite, const MemHandle& mem) {
+  if (!has(line, "within")) return;
+  deadlines_.push_back(
+      {lite, mem, bench_->cycle() + static_cast<uint64_t>(key(line, "within", 0)), line.number});
+}
+
+void Runner::name(const Line& line, const LiteHandle& lite, const MemHandle& mem) {
+  if (has(line, "name")) named_[line.keys.at("name")] = {lite, mem};
+}
+
+void Runner::check_deadlines() {
+  for (const Deadline& deadline : deadlines_) {
+    const bool dropped = deadline.lite ? deadline.lite->dropped : deadline.mem->dropped;
+    const uint64_t done = deadline.lite ? deadline.lite->done_cycle : deadline.mem->done_cycle;
+    if (!dropped && done > deadline.limit) {
+      error("access of line " + std::to_string(deadline.line) + " answered " +
+            std::to_string(done - deadline.limit) + " cycles late");
+    }
+  }
+  deadlines_.clear();
+}
+
+void Runner::wait_for(const LiteHandle& op) {
+  while (!op->done && !bench_->stopped()) bench_->step();
+}
+
+void Runner::wait_for(const MemHandle& op) {
+  while (!op->done && !bench_->stopped()) bench_->step();
+}
+
+// =============================================================================
+// Commands
+// =============================================================================
+
+void Runner::do_write(const Line& line, size_t first, bool blocking) {
+  allow(line, {"strb", "resp", "within", "name"});
+  if (line.words.size() != first + 2) {
+    error("write takes an address and a value");
+    return;
+  }
+  const uint32_t address = static_cast<uint32_t>(value(line.words[first]));
+  const uint32_t data = static_cast<uint32_t>(value(line.words[first + 1]));
+  LiteHandle op = bench_->lite.write(address, data, static_cast<unsigned>(key(line, "strb", 0xf)));
+  within(line, op, nullptr);
+  name(line, op, nullptr);
+  if (!blocking) return;
+  wait_for(op);
+  if (!op->dropped && !bench_->stopped()) check_resp("write " + hex(address), op->resp, line);
+}
+
+void Runner::do_read(const Line& line, size_t first, bool blocking) {
+  allow(line, {"expect", "mask", "resp", "within", "name"});
+  if (line.words.size() != first + 1) {
+    error("read takes an address");
+    return;
+  }
+  const uint32_t address = static_cast<uint32_t>(value(line.words[first]));
+  LiteHandle op = bench_->lite.read(address);
+  within(line, op, nullptr);
+  name(line, op, nullptr);
+  if (!blocking) return;
+  wait_for(op);
+  if (op->dropped || bench_->stopped()) return;
+  check_resp("read " + hex(address), op->resp, line);
+  if (has(line, "expect")) {
+    const uint32_t mask = static_cast<uint32_t>(key(line, "mask", 0xffffffff));
+    const uint32_t expected = static_cast<uint32_t>(key(line, "expect", 0));
+    if ((op->rdata ^ expected) & mask) {
+      error("read " + hex(address) + " gave " + hex(op->rdata) + ", test expects " +
+            hex(expected) + " under mask " + hex(mask));
+    }
+  }
+}
+
+void Runner::do_poll(const Line& line) {
+  allow(line, {"value", "mask", "timeout"});
+  const uint32_t address = static_cast<uint32_t>(value(line.words.at(1)));
+  const uint32_t mask = static_cast<uint32_t>(key(line, "mask", 0xffffffff));
+  const uint32_t expected = static_cast<uint32_t>(key(line, "value", 0));
+  const uint64_t limit = static_cast<uint64_t>(key(line, "timeout", 20000));
+  const uint64_t begin = bench_->cycle();
+  while (!bench_->stopped()) {
+    LiteHandle op = bench_->lite.read(address);
+    wait_for(op);
+    if (op->dropped || bench_->stopped()) return;
+    if (((op->rdata ^ expected) & mask) == 0) return;
+    if (bench_->cycle() - begin > limit) {
+      error("poll of " + hex(address) + " timed out, last value " + hex(op->rdata));
+      return;
+    }
+  }
+}
+
+void Runner::do_start(const Line& line) {
+  allow(line, {"ch", "clear", "abs", "at", "ro"});
+  const uint32_t command = static_cast<uint32_t>(key(line, "ch", 0) & 0xff) |
+                           (key(line, "clear", 0) ? 1u << 9 : 0) |
+                           (has(line, "abs") || has(line, "at") ? 1u << 8 : 0) |
+                           static_cast<uint32_t>((key(line, "ro", 0) & 3) << 12);
+  const uint32_t start_reg = RegTimebaseBase + RegStartCmd;
+  const bool saved_gaps = bench_->gaps;
+  const bool saved_backpressure = bench_->backpressure;
+  bench_->gaps = false;
+  bench_->backpressure = false;
+
+  int64_t target = 0;
+  if (has(line, "at")) {
+    target = key(line, "at", 0);
+    LiteHandle high = bench_->lite.write(RegTimebaseBase + RegStartTimeHi,
+                                         static_cast<uint32_t>((target >> 32) & 0xffff));
+    wait_for(high);
+    LiteHandle low = bench_->lite.write(RegTimebaseBase + RegStartTimeLo,
+                                        static_cast<uint32_t>(target));
+    wait_for(low);
+  } else if (has(line, "abs")) {
+    // A probe write of the same kind gives the round trip, so the START is
+    // accepted in a known cycle after the two START_TIME writes.
+    LiteHandle probe = bench_->lite.write(RegTimebaseBase + RegStartTimeHi, 0);
+    const uint64_t probe_queued = bench_->cycle();
+    wait_for(probe);
+    const uint64_t round_trip = bench_->cycle() - probe_queued;
+    const uint64_t accept_delay = probe->accept_cycle - probe_queued;
+    const uint64_t accept_time = bench_->now() + 2 * round_trip + accept_delay;
+    target = static_cast<int64_t>((accept_time + static_cast<uint64_t>(key(line, "abs", 0))) &
+                                  TimeMask);
+    LiteHandle high = bench_->lite.write(RegTimebaseBase + RegStartTimeHi,
+                                         static_cast<uint32_t>((target >> 32) & 0xffff));
+    wait_for(high);
+    LiteHandle low = bench_->lite.write(RegTimebaseBase + RegStartTimeLo,
+                                        static_cast<uint32_t>(target));
+    wait_for(low);
+  }
+
+  LiteHandle op = bench_->lite.write(start_reg, command);
+  wait_for(op);
+  bench_->gaps = saved_gaps;
+  bench_->backpressure = saved_backpressure;
+  if (op->dropped || bench_->stopped()) return;
+  const int64_t accepted = static_cast<int64_t>(op->accept_time);
+  symbols_["accept"] = accepted;
+  if (has(line, "abs")) {
+    const int64_t achieved = (target - accepted) & static_cast<int64_t>(TimeMask);
+    const int64_t wanted = key(line, "abs", 0) & static_cast<int64_t>(TimeMask);
+    if (achieved != wanted) {
+      error("START landed " + std::to_string(achieved) + " cycles before its time, not " +
+            std::to_string(wanted));
+    }
+  }
+  symbols_["start"] = (command & (1u << 8)) ? target : accepted + LStart;
+}
+
+void Runner::do_mem(const Line& line, bool blocking) {
+  const size_t first = blocking ? 1 : 2;
+  const std::string verb = line.words.size() > first ? line.words[first] : "";
+  if (verb == "write") {
+    allow(line, {"strb", "size", "resp", "within", "name"});
+    if (line.words.size() != first + 3) {
+      error("mem write takes an address and a value");
+      return;
+    }
+    const uint32_t address = static_cast<uint32_t>(value(line.words[first + 1]));
+    const uint64_t data = static_cast<uint64_t>(value(line.words[first + 2]));
+    MemHandle op = bench_->mem.write(address, {data}, {static_cast<unsigned>(key(line, "strb", 0xff))},
+                                     static_cast<unsigned>(key(line, "size", 3)));
+    within(line, nullptr, op);
+    name(line, nullptr, op);
+    if (!blocking) return;
+    wait_for(op);
+    if (!op->dropped && !bench_->stopped()) check_resp("mem write " + hex(address), op->resp, line);
+  } else if (verb == "read") {
+    allow(line, {"expect", "resp", "size", "within", "name"});
+    const uint32_t address = static_cast<uint32_t>(value(line.words.at(first + 1)));
+    MemHandle op = bench_->mem.read(address, 1, static_cast<unsigned>(key(line, "size", 3)));
+    within(line, nullptr, op);
+    name(line, nullptr, op);
+    if (!blocking) return;
+    wait_for(op);
+    if (op->dropped || bench_->stopped()) return;
+    check_resp("mem read " + hex(address), op->resp, line);
+    if (has(line, "expect") && op->rdata.at(0) != static_cast<uint64_t>(key(line, "expect", 0))) {
+      error("mem read " + hex(address) + " gave " + hex(op->rdata.at(0)) + ", test expects " +
+            hex(static_cast<uint64_t>(key(line, "expect", 0))));
+    }
+  } else if (verb == "burst") {
+    allow(line, {"addr", "len", "size", "burst", "resp", "dir", "data"});
+    const uint32_t address = static_cast<uint32_t>(key(line, "addr", 0));
+    const unsigned beats = static_cast<unsigned>(key(line, "len", 1));
+    const unsigned size = static_cast<unsigned>(key(line, "size", 3));
+    const unsigned burst = static_cast<unsigned>(key(line, "burst", BurstIncr));
+    const uint64_t data = static_cast<uint64_t>(key(line, "data", 0));
+    MemHandle op;
+    if (has(line, "dir") && line.keys.at("dir") == "read") {
+      op = bench_->mem.read(address, beats, size, burst);
+    } else {
+      op = bench_->mem.write(address, std::vector<uint64_t>(beats, data),
+                             std::vector<unsigned>(beats, 0xff), size, burst);
+    }
+    if (!blocking) return;
+    wait_for(op);
+    if (!op->dropped && !bench_->stopped()) check_resp("mem burst " + hex(address), op->resp, line);
+  } else {
+    error("mem takes write, read or burst");
+  }
+}
+
+void Runner::do_prog(const Line& line, size_t* index, const std::vector<Line>& lines) {
+  allow(line, {"ch", "bank", "at"});
+  const uint32_t base = static_cast<uint32_t>(key(line, "ch", 0) * MemProgChanSpan +
+                                              key(line, "bank", 0) * MemProgBankSpan +
+                                              key(line, "at", 0) * 8);
+  std::vector<uint64_t> words;
+  for (++*index; *index < lines.size(); ++*index) {
+    const Line& item = lines[*index];
+    current_ = &item;
+    if (!item.words.empty() && item.words[0] == "endprog") break;
+    AsmFields fields;
+    for (const auto& [name, text] : item.keys) fields.emplace_back(name, value(text));
+    uint64_t word = 0;
+    std::string problem;
+    if (item.words.size() != 1 || !assemble(item.words[0], fields, &word, &problem)) {
+      error(problem.empty() ? "one mnemonic per line" : problem);
+      return;
+    }
+    words.push_back(word);
+  }
+  if (*index >= lines.size()) {
+    error("prog without endprog");
+    return;
+  }
+  loader_.load(base, words);
+}
+
+void Runner::do_env(const Line& line) {
+  allow(line, {"at", "values", "len", "shape", "amp", "from", "to", "cycles", "value"});
+  const int64_t at = key(line, "at", 0);
+  std::vector<int64_t> samples;
+  if (has(line, "values")) {
+    std::stringstream stream(line.keys.at("values"));
+    std::string item;
+    while (std::getline(stream, item, ',')) samples.push_back(value(item));
+  } else {
+    const int64_t length = key(line, "len", 1);
+    const std::string shape = has(line, "shape") ? line.keys.at("shape") : "const";
+    const double amplitude = static_cast<double>(key(line, "amp", 30000));
+    const double pi = std::acos(-1.0);
+    for (int64_t index = 0; index < length; ++index) {
+      const double x = length > 1 ? static_cast<double>(index) / static_cast<double>(length - 1) : 0;
+      double sample = 0;
+      if (shape == "ramp") {
+        const double from = static_cast<double>(key(line, "from", 0));
+        const double to = static_cast<double>(key(line, "to", 32767));
+        sample = from + (to - from) * x;
+      } else if (shape == "gauss") {
+        sample = amplitude * std::exp(-0.5 * std::pow((x - 0.5) * 6.0, 2));
+      } else if (shape == "sine") {
+        sample = amplitude * std::sin(2 * pi * static_cast<double>(key(line, "cycles", 1)) * x);
+      } else if (shape == "random") {
+        const int64_t span = static_cast<int64_t>(amplitude);
+        sample = static_cast<double>(static_cast<int64_t>(bench_->rng() % (2 * span + 1)) - span);
+      } else if (shape == "const") {
+        sample = static_cast<double>(key(line, "value", 0));
+      } else {
+        error("unknown envelope shape " + shape);
+        return;
+      }
+      samples.push_back(std::llround(sample));
+    }
+  }
+
+  // samples to words, partial words keep only their own bytes
+  const int64_t first_word = at / 4;
+  const int64_t last_word = (at + static_cast<int64_t>(samples.size()) - 1) / 4;
+  std::vector<uint64_t> words(static_cast<size_t>(last_word - first_word + 1), 0);
+  std::vector<unsigned> strobes(words.size(), 0);
+  for (size_t index = 0; index < samples.size(); ++index) {
+    const int64_t sample_address = at + static_cast<int64_t>(index);
+    const size_t word = static_cast<size_t>(sample_address / 4 - first_word);
+    const int lane = static_cast<int>(sample_address % 4);
+    words[word] |= uint64_t{static_cast<uint16_t>(samples[index])} << (16 * lane);
+    strobes[word] |= 3u << (2 * lane);
+  }
+  loader_.load(MemEnvBase + static_cast<uint32_t>(first_word * 8), words, strobes);
+}
+
+void Runner::do_desc(const Line& line) {
+  allow(line, {"id", "start", "len", "stretch"});
+  const uint64_t word = static_cast<uint64_t>(key(line, "start", 0) & 0x3fff) |
+                        static_cast<uint64_t>(key(line, "len", 1) & 0x7fff) << 16 |
+                        static_cast<uint64_t>((key(line, "stretch", 1) - 1) & 0xf) << 32;
+  loader_.load(MemDescBase + static_cast<uint32_t>(8 * key(line, "id", 1)), {word});
+}
+
+void Runner::do_trig(const Line& line) {
+  allow(line, {"at", "len", "level"});
+  const int trigger = static_cast<int>(value(line.words.at(1)));
+  if (has(line, "level")) {
+    bench_->trigger_level(trigger, key(line, "level", 0) != 0);
+    return;
+  }
+  const uint64_t at = static_cast<uint64_t>(key(line, "at", 0));
+  if (((at - bench_->now()) & TimeMask) > (uint64_t{1} << 40)) {
+    error("trigger time " + std::to_string(at) + " has passed");
+    return;
+  }
+  bench_->trigger_pulse(trigger, bench_->model.cycle_at_time(at),
+                        static_cast<uint64_t>(key(line, "len", 1)));
+}
+
+void Runner::do_log(const Line& line) {
+  allow(line, {"src", "code", "detail", "time"});
+  LiteHandle low = bench_->lite.read(RegErrlogBase + RegLogTimeLo, true);
+  wait_for(low);
+  LiteHandle high = bench_->lite.read(RegErrlogBase + RegLogTimeHi, true);
+  wait_for(high);
+  LiteHandle info = bench_->lite.read(RegErrlogBase + RegLogInfo, true);
+  wait_for(info);
+  if (bench_->stopped() || info->dropped) return;
+  const uint64_t time = (uint64_t{high->rdata & 0xffff} << 32) | low->rdata;
+  const std::string problem = bench_->model.log_resolve(time, info->rdata);
+  if (!problem.empty()) {
+    bench_->fail(problem);
+    return;
+  }
+  const unsigned source = (info->rdata >> 24) & 0xf;
+  const unsigned code = (info->rdata >> 16) & 0xff;
+  const unsigned detail = info->rdata & 0xffff;
+  if (has(line, "src") && source != key(line, "src", 0)) error("log source " + std::to_string(source));
+  if (has(line, "code") && code != key(line, "code", 0)) error(std::string("log code ") + error_name(code));
+  if (has(line, "detail") && detail != key(line, "detail", 0)) error("log detail " + hex(detail));
+  if (has(line, "time") && time != static_cast<uint64_t>(key(line, "time", 0))) {
+    error("log time " + std::to_string(time));
+  }
+}
+
+void Runner::do_armrace(const Line& line) {
+  allow(line, {"ch", "addr", "data", "offset"});
+  const int channel = static_cast<int>(key(line, "ch", 0));
+  const uint32_t address = static_cast<uint32_t>(key(line, "addr", 0));
+  const uint64_t data = static_cast<uint64_t>(key(line, "data", 0));
+  const int64_t offset = key(line, "offset", 0);
+  const uint32_t command = RegChannelBase + RegChannelSpan * channel + RegChCmd;
+  const bool saved_gaps = bench_->gaps;
+  const bool saved_backpressure = bench_->backpressure;
+  bench_->gaps = false;
+  bench_->backpressure = false;
+
+  // latencies from a probe of each kind
+  MemHandle probe_mem = bench_->mem.write(address, {data}, {0xff});
+  const uint64_t mem_queued = bench_->cycle();
+  wait_for(probe_mem);
+  const int64_t w_delay = static_cast<int64_t>(probe_mem->w_cycles.at(0) - mem_queued);
+  LiteHandle probe_lite = bench_->lite.write(RegGlobalBase + RegScratch, 0);
+  const uint64_t lite_queued = bench_->cycle();
+  wait_for(probe_lite);
+  const int64_t lite_delay = static_cast<int64_t>(probe_lite->accept_cycle - lite_queued);
+
+  // the race
+  const int64_t lite_at = w_delay + offset - lite_delay;
+  MemHandle beat;
+  LiteHandle arm;
+  for (int64_t step = std::min<int64_t>(0, lite_at); step <= std::max<int64_t>(0, lite_at); ++step) {
+    if (step == 0) beat = bench_->mem.write(address, {data}, {0xff});
+    if (step == lite_at) arm = bench_->lite.write(command, 2);
+    if (step != std::max<int64_t>(0, lite_at)) bench_->step();
+  }
+  wait_for(beat);
+  wait_for(arm);
+  bench_->gaps = saved_gaps;
+  bench_->backpressure = saved_backpressure;
+  if (bench_->stopped()) return;
+  const int64_t achieved =
+      static_cast<int64_t>(arm->accept_cycle) - static_cast<int64_t>(beat->w_cycles.at(0));
+  if (achieved != offset) {
+    error("arm accepted " + std::to_string(achieved) + " cycles after the beat, not " +
+          std::to_string(offset));
+  }
+  printf("armrace: beat %s, arm %lld cycles after it\n", beat->resp == RespOkay ? "written" : "refused",
+         static_cast<long long>(achieved));
+}
+
+// The second access must be presented diff cycles after the first was
+// accepted, or the stimulus missed its target.
+void Runner::do_align(const Line& line) {
+  allow(line, {"first", "second", "diff"});
+  const std::string first = has(line, "first") ? line.keys.at("first") : "";
+  const std::string second = has(line, "second") ? line.keys.at("second") : "";
+  if (!named_.count(first) || !named_.count(second)) {
+    error("align names an unknown access");
+    return;
+  }
+  const auto& [first_lite, first_mem] = named_.at(first);
+  const auto& [second_lite, second_mem] = named_.at(second);
+  const uint64_t accepted = first_lite ? first_lite->accept_cycle : first_mem->accept_cycle;
+  const uint64_t presented = second_lite ? second_lite->presented_cycle : second_mem->presented_cycle;
+  const int64_t seen = static_cast<int64_t>(presented) - static_cast<int64_t>(accepted);
+  if (seen != key(line, "diff", 0)) {
+    error(second + " was presented " + std::to_string(seen) + " cycles after " + first +
+          " was accepted");
+  }
+}
+
+// Pops every record, each matched against the model only.
+void Runner::do_logdrain() {
+  for (int count = 0; count < 40 && !bench_->stopped(); ++count) {
+    LiteHandle status = bench_->lite.read(RegErrlogBase + RegLogStatus);
+    wait_for(status);
+    if (bench_->stopped() || status->dropped || (status->rdata & 0x1f) == 0) return;
+    Line empty;
+    do_log(empty);
+  }
+}
+
+void Runner::do_state(const Line& line) {
+  allow(line, {"ch", "is"});
+  const int channel = static_cast<int>(key(line, "ch", 0));
+  const std::string name = has(line, "is") ? line.keys.at("is") : "";
+  unsigned expected = 8;
+  for (unsigned state = 0; state < 7; ++state) {
+    if (name == state_name(state)) expected = state;
+  }
+  if (expected == 8) {
+    error("unknown state " + name);
+    return;
+  }
+  LiteHandle op = bench_->lite.read(RegChannelBase + RegChannelSpan * channel + RegChStatus);
+  wait_for(op);
+  if (op->dropped || bench_->stopped()) return;
+  if ((op->rdata & 7) != expected) {
+    error("channel " + std::to_string(channel) + " is " + state_name(op->rdata & 7) +
+          ", test expects " + name);
+  }
+}
+
+void Runner::do_settle(const Line& line) {
+  allow(line, {"cycles", "timeout"});
+  const uint64_t limit = static_cast<uint64_t>(key(line, "timeout", 200000));
+  const uint64_t begin = bench_->cycle();
+  while (!bench_->stopped()) {
+    bool busy = !(bench_->lite.idle() && bench_->mem.idle());
+    for (int channel = 0; channel < NumChannels; ++channel) busy |= bench_->model.busy(channel);
+    if (!busy) break;
+    if (bench_->cycle() - begin > limit) {
+      error("channels still busy");
+      return;
+    }
+    bench_->step();
+  }
+  bench_->run(static_cast<uint64_t>(key(line, "cycles", 10)));
+}
+
+void Runner::command(const Line& line, size_t* index, const std::vector<Line>& lines) {
+  const std::string verb = line.words.empty() ? "" : line.words[0];
+  const bool nb = verb == "nb";
+  const std::string action = nb ? (line.words.size() > 1 ? line.words[1] : "") : verb;
+  const size_t first = nb ? 2 : 1;
+
+  if (action == "write") {
+    do_write(line, first, !nb);
+  } else if (action == "read") {
+    do_read(line, first, !nb);
+  } else if (action == "mem") {
+    do_mem(line, !nb);
+  } else if (nb) {
+    error("nb takes write, read or mem");
+  } else if (verb == "limit") {
+    bench_->options.limit = static_cast<uint64_t>(value(line.words.at(1)));
+  } else if (verb == "config") {
+    allow(line, {"gaps", "backpressure", "capture_ready"});
+    bench_->gaps = key(line, "gaps", bench_->gaps) != 0;
+    bench_->backpressure = key(line, "backpressure", bench_->backpressure) != 0;
+    bench_->check_capture_ready = key(line, "capture_ready", bench_->check_capture_ready) != 0;
+  } else if (verb == "reset") {
+    allow(line, {"cycles"});
+    bench_->reset(static_cast<int>(key(line, "cycles", 8)));
+    bench_->run(static_cast<uint64_t>(key(line, "cycles", 8)) + 1);
+  } else if (verb == "wait") {
+    bench_->run(static_cast<uint64_t>(value(line.words.at(1))));
+  } else if (verb == "until") {
+    const uint64_t target = static_cast<uint64_t>(value(line.words.at(1))) & TimeMask;
+    if (((target - bench_->now()) & TimeMask) > (uint64_t{1} << 40)) {
+      error("time " + std::to_string(target) + " has passed, now " + std::to_string(bench_->now()));
+      return;
+    }
+    while (bench_->now() != target && !bench_->stopped()) bench_->step();
+  } else if (verb == "mark") {
+    symbols_[line.words.at(1)] =
+        line.words.size() > 2 ? value(line.words[2]) : static_cast<int64_t>(bench_->now());
+  } else if (verb == "poll") {
+    do_poll(line);
+  } else if (verb == "start") {
+    do_start(line);
+  } else if (verb == "stop" || verb == "arm" || verb == "disarm") {
+    allow(line, {"ch"});
+    const unsigned bit = verb == "stop" ? 1 : (verb == "arm" ? 2 : 4);
+    LiteHandle op = bench_->lite.write(
+        RegChannelBase + RegChannelSpan * static_cast<uint32_t>(key(line, "ch", 0)) + RegChCmd, bit);
+    wait_for(op);
+    symbols_["accept"] = static_cast<int64_t>(op->accept_time);
+  } else if (verb == "state") {
+    do_state(line);
+  } else if (verb == "prog") {
+    do_prog(line, index, lines);
+  } else if (verb == "env") {
+    do_env(line);
+  } else if (verb == "desc") {
+    do_desc(line);
+  } else if (verb == "readback") {
+    loader_.readback_all();
+  } else if (verb == "trig") {
+    do_trig(line);
+  } else if (verb == "log") {
+    do_log(line);
+  } else if (verb == "logempty") {
+    LiteHandle op = bench_->lite.read(RegErrlogBase + RegLogStatus);
+    wait_for(op);
+    if (!op->dropped && op->rdata != 0) error("log holds " + std::to_string(op->rdata) + " records");
+  } else if (verb == "join") {
+    bench_->wait_idle();
+    check_deadlines();
+  } else if (verb == "after") {
+    // steps to the cycle K after a named access was accepted
+    allow(line, {"cycles"});
+    const auto found = named_.find(line.words.size() > 1 ? line.words[1] : "");
+    if (found == named_.end()) {
+      error("after names an unknown access");
+      return;
+    }
+    const LiteHandle lite = found->second.first;
+    const MemHandle mem = found->second.second;
+    auto accepted = [&] { return lite ? lite->accepted : mem->aw_done; };
+    while (!accepted() && !bench_->stopped()) bench_->step();
+    const uint64_t target = (lite ? lite->accept_cycle : mem->accept_cycle) +
+                            static_cast<uint64_t>(key(line, "cycles", 0));
+    if (bench_->cycle() > target) error("the target cycle has passed");
+    while (bench_->cycle() < target && !bench_->stopped()) bench_->step();
+  } else if (verb == "align") {
+    do_align(line);
+  } else if (verb == "logdrain") {
+    do_logdrain();
+  } else if (verb == "armrace") {
+    do_armrace(line);
+  } else if (verb == "settle") {
+    do_settle(line);
+  } else if (verb == "print") {
+    printf("%s\n", line.text.c_str());
+  } else {
+    error("unknown command " + verb);
+  }
+}
+
+bool Runner::run(const std::vector<Line>& lines) {
+  for (size_t index = 0; index < lines.size() && !bench_->stopped(); ++index) {
+    current_ = &lines[index];
+    try {
+      command(lines[index], &index, lines);
+    } catch (const std::exception&) {
+      error("missing or malformed argument");
+    }
+  }
+  current_ = nullptr;
+  if (!bench_->stopped()) {
+    bench_->wait_idle();
+    check_deadlines();
+    bench_->run(LOut + 70);
+  }
+  return !bench_->failed();
+}
+
+}  // namespace
+
+int run_script(Bench* bench, const std::string& path) {
+  std::vector<Line> lines;
+  std::string problem;
+  if (!read_lines(path, &lines, &problem)) {
+    bench->fail(problem);
+    return 1;
+  }
+  bench->run(10);
+  Runner runner(bench);
+  return runner.run(lines) ? 0 : 1;
+}
+
+}  // namespace kq

@@ -1,0 +1,225 @@
+// =============================================================================
+// kq_isa.h : constants, encodings and instruction assembler
+// =============================================================================
+
+#pragma once
+
+#include <cstdint>
+#include <string>
+#include <utility>
+#include <vector>
+
+namespace kq {
+
+// =============================================================================
+// Sizes and latencies
+// =============================================================================
+
+constexpr int NumChannels = 8;
+constexpr int NumFrames = 4;
+constexpr int NumTriggers = 4;
+constexpr int NumInputs = 2;
+constexpr int Lanes = 4;
+constexpr int AdcLanes = 2;
+constexpr int NumErrSources = 16;
+constexpr int LogDepth = 16;
+
+constexpr int ProgDepth = 1024;
+constexpr int EnvDepth = 16384;
+constexpr int NumEnvIds = 64;
+
+constexpr int LOut = 19;
+constexpr int LResult = 10;
+constexpr int LDeliver = 2;
+constexpr int LStart = 12;
+constexpr int LSync = 4;
+constexpr int LBar = 4;
+constexpr int LSwap = 6;
+constexpr int LReg = 3;
+constexpr int LDrain = 84;
+constexpr int MinRoDelay = 4;
+
+constexpr uint64_t TimeMask = (uint64_t{1} << 48) - 1;
+constexpr uint32_t DefaultTimeout = 0x01000000;
+constexpr int32_t FlatEnvelope = 32768;
+
+// =============================================================================
+// Encodings
+// =============================================================================
+
+enum Opcode : unsigned {
+  OpIllegal = 0x0,
+  OpSta     = 0x1,
+  OpStf     = 0x2,
+  OpStp     = 0x3,
+  OpStap    = 0x4,
+  OpRdo     = 0x5,
+  OpWait    = 0x6,
+  OpSync    = 0x7,
+  OpBar     = 0x8,
+  OpEnd     = 0x9,
+};
+
+enum ErrCode : unsigned {
+  ErrNone            = 0x00,
+  ErrIllegalOpcode   = 0x01,
+  ErrIllegalField    = 0x02,
+  ErrZeroDuration    = 0x03,
+  ErrEnvRange        = 0x04,
+  ErrShortEnd        = 0x05,
+  ErrFetchPastEnd    = 0x06,
+  ErrQueueUnderrun   = 0x07,
+  ErrSyncTimeout     = 0x08,
+  ErrBarTimeout      = 0x09,
+  ErrBarMemberHalted = 0x0a,
+  ErrCondLate        = 0x10,
+  ErrCondInvalid     = 0x11,
+  ErrStaleResult     = 0x12,
+  ErrRdoBusy         = 0x13,
+  ErrRdoCollision    = 0x14,
+  ErrRdoUpdateMode   = 0x15,
+  ErrRoClearInWindow = 0x16,
+  ErrTriggerGlitch   = 0x18,
+  ErrStartTime       = 0x20,
+  ErrStartBusy       = 0x21,
+  ErrStartRoClear    = 0x22,
+  ErrRegLocked       = 0x28,
+  ErrRegValue        = 0x29,
+  ErrMemLocked       = 0x2a,
+  ErrMemBurst        = 0x2b,
+  ErrSoftReset       = 0x2c,
+  ErrCaptureOverflow = 0x30,
+  ErrCaptureWrite    = 0x31,
+};
+
+enum Source : unsigned {
+  SrcTimebase = 8,
+  SrcTrigger  = 9,
+  SrcHostReg  = 10,
+  SrcHostMem  = 11,
+  SrcRo0      = 12,
+  SrcRo1      = 13,
+  SrcMeas     = 14,
+  SrcCapture  = 15,
+};
+
+enum ChState : unsigned {
+  ChIdle     = 0,
+  ChPrimed   = 1,
+  ChRunning  = 2,
+  ChDraining = 3,
+  ChDone     = 4,
+  ChHalted   = 5,
+  ChStopped  = 6,
+};
+
+enum Resp : unsigned {
+  RespOkay   = 0,
+  RespExokay = 1,
+  RespSlverr = 2,
+  RespDecerr = 3,
+};
+
+enum Burst : unsigned {
+  BurstFixed = 0,
+  BurstIncr  = 1,
+  BurstWrap  = 2,
+};
+
+// =============================================================================
+// Register map
+// =============================================================================
+
+constexpr uint32_t RegGlobalBase = 0x0000;
+constexpr uint32_t RegTimebaseBase = 0x0100;
+constexpr uint32_t RegTriggerBase = 0x0200;
+constexpr uint32_t RegErrlogBase = 0x0300;
+constexpr uint32_t RegEnvBase = 0x0400;
+constexpr uint32_t RegChannelBase = 0x1000;
+constexpr uint32_t RegChannelSpan = 0x0100;
+
+constexpr uint32_t RegId = 0x00;
+constexpr uint32_t RegVersion = 0x04;
+constexpr uint32_t RegScratch = 0x08;
+constexpr uint32_t BlockId = 0x4b514355;
+constexpr uint32_t BlockVersion = 0x00010000;
+
+constexpr uint32_t RegTimeLo = 0x00;
+constexpr uint32_t RegTimeHi = 0x04;
+constexpr uint32_t RegStartTimeLo = 0x08;
+constexpr uint32_t RegStartTimeHi = 0x0c;
+constexpr uint32_t RegStartCmd = 0x10;
+constexpr uint32_t RegChanSummary = 0x18;
+
+constexpr uint32_t RegTrigWidth = 0x00;
+constexpr uint32_t RegTrigGlitch = 0x10;
+constexpr uint32_t RegTrigLevel = 0x20;
+
+constexpr uint32_t RegLogStatus = 0x00;
+constexpr uint32_t RegLogTimeLo = 0x04;
+constexpr uint32_t RegLogTimeHi = 0x08;
+constexpr uint32_t RegLogInfo = 0x0c;
+constexpr uint32_t RegLogDrops = 0x10;
+constexpr uint32_t RegLogSticky = 0x14;
+constexpr uint32_t RegIrqStatus = 0x18;
+constexpr uint32_t RegIrqEnable = 0x1c;
+
+constexpr uint32_t RegEnvCount = 0x00;
+
+constexpr uint32_t RegChCtrl = 0x00;
+constexpr uint32_t RegChCmd = 0x04;
+constexpr uint32_t RegChStatus = 0x08;
+constexpr uint32_t RegChSkew = 0x0c;
+constexpr uint32_t RegChSlew = 0x10;
+constexpr uint32_t RegChTimeout = 0x14;
+constexpr uint32_t RegChViolation = 0x18;
+constexpr uint32_t RegChClipI = 0x1c;
+constexpr uint32_t RegChClipQ = 0x20;
+constexpr uint32_t RegChPc = 0x24;
+
+// =============================================================================
+// Memory map
+// =============================================================================
+
+constexpr uint32_t MemProgBase = 0x00000;
+constexpr uint32_t MemProgChanSpan = 0x04000;
+constexpr uint32_t MemProgBankSpan = 0x02000;
+constexpr uint32_t MemEnvBase = 0x20000;
+constexpr uint32_t MemEnvSpan = 0x08000;
+constexpr uint32_t MemDescBase = 0x28000;
+constexpr uint32_t MemDescSpan = 0x00200;
+constexpr uint32_t MemAddrMask = 0xfffff;
+
+// =============================================================================
+// Field access
+// =============================================================================
+
+inline uint64_t field(uint64_t word, int msb, int lsb) {
+  const int width = msb - lsb + 1;
+  const uint64_t mask = width >= 64 ? ~uint64_t{0} : (uint64_t{1} << width) - 1;
+  return (word >> lsb) & mask;
+}
+
+inline int64_t sign_extend(uint64_t value, int width) {
+  const uint64_t sign = uint64_t{1} << (width - 1);
+  const uint64_t mask = width >= 64 ? ~uint64_t{0} : (uint64_t{1} << width) - 1;
+  return static_cast<int64_t>(((value & mask) ^ sign) - sign);
+}
+
+const char* opcode_name(unsigned opcode);
+const char* error_name(unsigned code);
+bool error_code(const std::string& name, unsigned* code);
+const char* state_name(unsigned state);
+
+// =============================================================================
+// Assembler
+// =============================================================================
+
+// One named field of a mnemonic line, for example {"dur", 12}.
+using AsmFields = std::vector<std::pair<std::string, int64_t>>;
+
+bool assemble(const std::string& mnemonic, const AsmFields& fields, uint64_t* word,
+              std::string* error);
+std::string disassemble(uint64_t word);
+
+}  // namespace kq

@@ -1,0 +1,354 @@
+// =============================================================================
+// kq_model.h : cycle-based reference model of kq_top
+// =============================================================================
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "kq_isa.h"
+
+namespace kq {
+
+// =============================================================================
+// Records handed to the testbench
+// =============================================================================
+
+struct RegResult {
+  unsigned resp = RespOkay;
+  unsigned alt_resp = RespOkay;  // a second response that is also correct
+  uint32_t data = 0;
+  uint32_t care = 0xffffffff;  // data bits the model can predict
+  bool alt_valid = false;      // alt_data is also correct
+  uint32_t alt_data = 0;
+  bool log_probe = false;      // LOG_INFO pop, matched with log_resolve()
+};
+
+struct LogRecord {
+  uint64_t time_low = 0;  // event time, or the earliest when not exact
+  uint64_t time_high = 0;
+  unsigned source = 0;
+  unsigned code = 0;
+  unsigned detail = 0;
+};
+
+struct PulseRecord {
+  int channel;
+  uint64_t cycle;  // model cycle of the start
+  unsigned skew;
+};
+
+// Expected outcome of one memory response. With decide set, the model picks
+// a correct response instead of checking one.
+struct MemCheck {
+  std::string problem;
+  unsigned resp = RespOkay;
+  uint64_t data = 0;
+};
+
+constexpr unsigned RespDecide = 0xff;
+
+struct Descriptor {
+  uint32_t start;
+  uint32_t length;
+  uint32_t stretch;  // 1 to 16
+};
+
+// =============================================================================
+// Model
+// =============================================================================
+
+class Model {
+ public:
+  Model();
+
+  // Cycle. begin_cycle() computes the current cycle, end_cycle() closes it
+  // with the reset and trigger inputs sampled at its rising edge.
+  void begin_cycle();
+  void end_cycle(bool rst_n, unsigned trig);
+  uint64_t cycle() const { return cycle_; }
+  uint64_t time_base() const { return time_; }
+  bool in_reset() const { return in_reset_; }
+
+  // Outputs of the current cycle
+  int32_t dac_i(int channel, int lane) const { return dac_i_[channel][lane]; }
+  int32_t dac_q(int channel, int lane) const { return dac_q_[channel][lane]; }
+  bool irq() const { return irq_; }
+
+  // AXI4-Lite, accepted in the current cycle. A result is ready once decided.
+  int reg_write(uint32_t address, uint32_t data, unsigned strobe);
+  int reg_read(uint32_t address, bool log_probe = false);
+  bool reg_result(int ticket, RegResult* result);
+  std::string log_resolve(uint64_t time, uint32_t info);
+
+  // AXI4 memory port, handshakes of the current cycle
+  int mem_aw(uint32_t address, unsigned length, unsigned size, unsigned burst);
+  void mem_w(int handle, uint64_t data, unsigned strobe);
+  MemCheck mem_b(int handle, unsigned dut_resp);
+  int mem_ar(uint32_t address, unsigned length, unsigned size, unsigned burst);
+  MemCheck mem_r(int handle, unsigned beat, unsigned dut_resp, uint64_t dut_data);
+
+  // Introspection
+  unsigned state(int channel) const { return channels_[channel].state; }
+  bool busy(int channel) const;
+  unsigned active_bank(int channel) const { return channels_[channel].bank; }
+  std::vector<PulseRecord> take_pulses();
+  std::vector<std::string> take_errors();
+  std::vector<std::string> take_notes();
+  void set_trace(bool trace) { trace_ = trace; }
+  size_t log_count() const { return log_fifo_.size() - pending_pops_; }
+  uint64_t cycle_at_time(uint64_t time) const;
+  std::string describe(int channel) const;
+
+ private:
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+
+  struct Frame {
+    uint32_t acc = 0;
+    uint32_t inc = 0;
+    uint32_t off = 0;
+  };
+
+  enum WaitKind { WaitNone, WaitSync, WaitBar };
+
+  struct Sample {
+    int32_t i = 0;
+    int32_t q = 0;
+    bool masked = true;
+  };
+
+  struct Channel {
+    // registers
+    unsigned mode = 0;
+    unsigned bank = 0;
+    unsigned skew = 0;
+    unsigned slew = 0;
+    uint32_t timeout = DefaultTimeout;
+    unsigned violation = 0;
+    uint32_t clip_i = 0;
+    uint32_t clip_q = 0;
+
+    // swap arm
+    bool armed = false;
+    uint64_t ready_from = 0;  // first cycle the arm is surely complete
+    bool ready_open = false;  // waiting for write responses to bound ready_from
+    std::set<int> arm_waits;  // write bursts the arm waits for
+
+    // run state
+    unsigned state = ChIdle;
+    unsigned final_state = ChIdle;
+    uint64_t start_cycle = 0;
+    bool start_clear = false;
+    uint64_t drain_end = 0;
+    unsigned halt_code = 0;
+    unsigned halt_addr = 0;
+    bool ended_bad = false;
+    bool stopping = false;
+    unsigned pc = 0;
+    unsigned pc_reg = 0;
+    uint64_t next_start = 0;
+    WaitKind wait = WaitNone;
+    uint64_t wait_start = 0;
+    uint64_t wait_deadline = 0;
+    unsigned wait_addr = 0;
+    unsigned sync_trigger = 0;
+    unsigned bar_mask = 0;
+
+    // run context
+    int32_t amp = 0;
+    unsigned frame = 0;
+    bool on = false;
+    int32_t level = 0;
+    Frame frames[NumFrames];
+
+    // envelope
+    bool env_flat = true;
+    Descriptor env{0, 1, 1};
+    uint64_t env_restart = 0;
+
+    // sample history, indexed by 4 * cycle + lane
+    std::vector<Sample> history;
+    uint64_t history_from = 0;
+  };
+
+  struct Trigger {
+    unsigned width = 1;
+    uint32_t glitches = 0;
+    bool sync1 = false;
+    bool sync2 = false;
+    bool out = false;
+    bool out_prev = false;
+    unsigned count = 0;
+  };
+
+  struct PendingWrite {
+    uint64_t effect_cycle;
+    int ticket;
+    uint32_t address;
+    uint32_t data;
+    unsigned strobe;
+  };
+
+  struct PendingRead {
+    uint64_t sample_cycle;
+    int ticket;
+    uint32_t address;
+    bool log_probe;
+  };
+
+  struct WriteBeat {
+    uint32_t address;
+    uint64_t data;
+    unsigned strobe;
+    uint64_t w_cycle;
+  };
+
+  struct WriteBurst {
+    uint32_t address;
+    unsigned length;
+    unsigned size;
+    unsigned burst;
+    uint64_t aw_cycle;
+    std::vector<WriteBeat> beats;
+  };
+
+  struct ReadBurst {
+    uint32_t address;
+    unsigned length;
+    unsigned size;
+    unsigned burst;
+    uint64_t ar_cycle;
+    bool burst_logged = false;
+  };
+
+  struct Landed {
+    uint32_t word;
+    uint64_t before;
+    uint64_t after;
+    uint64_t b_cycle;
+    uint64_t sequence;
+  };
+
+  // ---------------------------------------------------------------------------
+  // Steps
+  // ---------------------------------------------------------------------------
+
+  void reset_state();
+  void log_advance();
+  void apply_write(const PendingWrite& write);
+  uint32_t read_register(uint32_t address, bool log_probe, RegResult* result);
+  bool register_mapped(uint32_t address) const;
+  bool start_command(uint32_t command);
+  void channel_issue(int channel);
+  void execute(int channel, uint64_t word);
+  void resolve_sync(int channel);
+  void resolve_barriers();
+  void resolve_stops();
+  void compute_samples(int channel);
+  void compute_outputs();
+  void record_locks();
+  uint32_t status_word(int channel) const;
+  uint32_t summary_word() const;
+  void finish(int channel, unsigned final_state);
+  void halt(int channel, unsigned code, unsigned address, unsigned detail);
+  int32_t envelope(const Channel& channel, uint64_t sample) const;
+  void log_event(unsigned source, unsigned code, unsigned detail, uint64_t time_low,
+                 uint64_t time_high);
+  void log_event(unsigned source, unsigned code, unsigned detail) {
+    log_event(source, code, detail, time_, time_);
+  }
+  uint64_t time_at(uint64_t cycle) const { return (time_ + cycle - cycle_) & TimeMask; }
+
+  // memory
+  enum Region { RegionNone, RegionProg, RegionEnv, RegionDesc };
+  Region decode_memory(uint32_t address, int* channel, int* bank) const;
+  unsigned lock_bit(uint32_t address) const;
+  unsigned lock_mask_now() const;
+  int lock_over(unsigned bit, uint64_t from, uint64_t to) const;
+  uint64_t memory_word(uint32_t address) const;
+  uint64_t merge_word(uint32_t address, uint64_t old_word, uint64_t data, unsigned strobe) const;
+  void store_word(uint32_t address, uint64_t word);
+  uint32_t beat_address(uint32_t address, unsigned size, unsigned burst, unsigned beat) const;
+  Descriptor descriptor(unsigned id) const;
+  void prune_landed();
+  void forget(uint32_t address, unsigned strobe);
+  bool envelope_known(const Descriptor& entry) const;
+
+  // ---------------------------------------------------------------------------
+  // Data
+  // ---------------------------------------------------------------------------
+
+  uint64_t cycle_ = 0;
+  uint64_t time_ = 0;
+  bool in_reset_ = true;
+
+  // registers
+  uint32_t scratch_ = 0;
+  uint64_t start_time_ = 0;
+  uint32_t time_hi_latch_ = 0;
+  unsigned env_count_ = 0;
+  unsigned irq_status_ = 0;
+  unsigned irq_enable_ = 0;
+  unsigned irq_status_set_ = 0;
+
+  std::array<Channel, NumChannels> channels_;
+  std::array<Trigger, NumTriggers> triggers_;
+  std::array<std::array<std::array<uint64_t, ProgDepth>, 2>, NumChannels> prog_{};
+  std::array<int16_t, EnvDepth> env_{};
+  std::array<uint64_t, NumEnvIds> desc_{};
+  // Bytes of each memory word that hold a value the model knows. Memories
+  // are not reset, so every word starts unknown.
+  std::vector<uint8_t> known_;
+
+  // host port
+  int next_ticket_ = 1;
+  std::vector<PendingWrite> pending_writes_;
+  std::vector<PendingRead> pending_reads_;
+  std::map<int, RegResult> results_;
+  std::map<int, WriteBurst> write_bursts_;
+  std::map<int, ReadBurst> read_bursts_;
+  std::deque<Landed> landed_;
+  uint64_t landed_sequence_ = 0;
+  int next_handle_ = 1;
+  std::deque<std::pair<uint64_t, unsigned>> lock_history_;
+
+  // error log
+  std::array<LogRecord, NumErrSources> log_slot_{};
+  std::array<bool, NumErrSources> log_slot_full_{};
+  std::deque<LogRecord> log_fifo_;
+  std::vector<LogRecord> log_events_;
+  unsigned log_pointer_ = 0;
+  uint32_t log_drops_ = 0;
+  unsigned log_sticky_ = 0;
+  size_t pending_pops_ = 0;
+
+  // outputs
+  // STATUS and SUMMARY of the previous cycle
+  uint32_t status_before_[NumChannels] = {};
+  uint32_t summary_before_ = 0;
+
+  int32_t dac_i_[NumChannels][Lanes] = {};
+  int32_t dac_q_[NumChannels][Lanes] = {};
+  bool irq_ = false;
+
+  // staged counter updates
+  uint32_t clip_i_add_[NumChannels] = {};
+  uint32_t clip_q_add_[NumChannels] = {};
+  unsigned violation_set_[NumChannels] = {};
+  uint32_t glitch_add_[NumTriggers] = {};
+
+  std::vector<PulseRecord> pulses_;
+  std::vector<std::string> errors_;
+  std::vector<std::string> notes_;
+  bool trace_ = false;
+};
+
+}  // namespace kq

@@ -1,0 +1,814 @@
+// =============================================================================
+// kq_model_host.cpp : register map, memory port and error log
+// =============================================================================
+
+#include <algorithm>
+#include <cstdio>
+
+#include "kq_model.h"
+
+namespace kq {
+
+namespace {
+
+constexpr uint64_t DescFieldMask = 0x0000000f7fff3fffull;
+constexpr size_t LockHistory = 16384;
+constexpr size_t LogMatchDepth = 8;
+
+std::string hex(uint64_t value) {
+  char text[24];
+  snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+unsigned worse(unsigned a, unsigned b) {
+  auto rank = [](unsigned resp) { return resp == RespDecerr ? 2 : (resp == RespSlverr ? 1 : 0); };
+  return rank(a) >= rank(b) ? a : b;
+}
+
+}  // namespace
+
+// =============================================================================
+// Register port
+// =============================================================================
+
+int Model::reg_write(uint32_t address, uint32_t data, unsigned strobe) {
+  const int ticket = next_ticket_++;
+  pending_writes_.push_back({cycle_ + LReg, ticket, address & 0xfffc, data, strobe});
+  return ticket;
+}
+
+int Model::reg_read(uint32_t address, bool log_probe) {
+  const int ticket = next_ticket_++;
+  pending_reads_.push_back({cycle_ + 1, ticket, address & 0xfffc, log_probe});
+  return ticket;
+}
+
+bool Model::reg_result(int ticket, RegResult* result) {
+  const auto found = results_.find(ticket);
+  if (found == results_.end()) return false;
+  *result = found->second;
+  results_.erase(found);
+  return true;
+}
+
+bool Model::register_mapped(uint32_t address) const {
+  const uint32_t offset = address & 0xff;
+  switch (address & 0xff00) {
+    case RegGlobalBase:
+      return offset <= RegScratch;
+    case RegTimebaseBase:
+      return offset <= RegStartCmd || offset == RegChanSummary;
+    case RegTriggerBase:
+      return offset <= RegTrigLevel;
+    case RegErrlogBase:
+      return offset <= RegIrqEnable;
+    case RegEnvBase:
+      return offset == RegEnvCount;
+    default:
+      break;
+  }
+  if (address >= RegChannelBase && address < RegChannelBase + NumChannels * RegChannelSpan) {
+    return offset <= RegChPc;
+  }
+  return false;
+}
+
+// Locks and values are judged in the cycle the write takes effect.
+void Model::apply_write(const PendingWrite& write) {
+  RegResult result;
+  const uint32_t address = write.address;
+  const uint32_t data = write.data;
+  const uint32_t offset = address & 0xff;
+
+  auto refuse = [&](unsigned code) {
+    result.resp = RespSlverr;
+    log_event(SrcHostReg, code, address, time_at(cycle_ - LReg), time_);
+  };
+
+  if (!register_mapped(address)) {
+    result.resp = RespDecerr;
+  } else if (write.strobe != 0xf) {
+    refuse(ErrRegValue);
+  } else if ((address & 0xff00) == RegGlobalBase) {
+    if (offset == RegScratch) scratch_ = data;
+  } else if ((address & 0xff00) == RegTimebaseBase) {
+    if (offset == RegStartTimeLo) start_time_ = (start_time_ & ~uint64_t{0xffffffff}) | data;
+    if (offset == RegStartTimeHi) {
+      start_time_ = (start_time_ & 0xffffffff) | (uint64_t{data & 0xffff} << 32);
+    }
+    if (offset == RegStartCmd) {
+      // Whether a refused START also answers SLVERR is not stated.
+      if (!start_command(data)) result.alt_resp = RespSlverr;
+    }
+  } else if ((address & 0xff00) == RegTriggerBase) {
+    if (offset < RegTrigGlitch) {
+      const unsigned trigger = offset / 4;
+      bool locked = false;
+      for (const Channel& state : channels_) {
+        if (state.state == ChRunning && state.wait == WaitSync && state.sync_trigger == trigger) {
+          locked = true;
+        }
+      }
+      if (locked) {
+        refuse(ErrRegLocked);
+      } else {
+        triggers_[trigger].width = data & 0xff;
+      }
+    } else if (offset < RegTrigLevel) {
+      triggers_[(offset - RegTrigGlitch) / 4].glitches = 0;
+    }
+  } else if ((address & 0xff00) == RegErrlogBase) {
+    if (offset == RegLogDrops) log_drops_ = 0;
+    if (offset == RegLogSticky) log_sticky_ &= ~(data & 0xffff);
+    if (offset == RegIrqStatus) irq_status_ &= ~(data & 0x3e);
+    if (offset == RegIrqEnable) irq_enable_ = data & 0x3f;
+  } else if ((address & 0xff00) == RegEnvBase) {
+    bool any_busy = false;
+    for (int channel = 0; channel < NumChannels; ++channel) any_busy |= busy(channel);
+    if (any_busy) {
+      refuse(ErrRegLocked);
+    } else {
+      env_count_ = data & 0x3f;
+    }
+  } else {
+    const int channel = static_cast<int>((address - RegChannelBase) / RegChannelSpan);
+    Channel& state = channels_[channel];
+    const bool locked = busy(channel);
+    switch (offset) {
+      case RegChCtrl:
+        // With a swap armed only a change of the bank select is refused.
+        if (locked || (state.armed && ((data >> 1) & 1) != state.bank)) {
+          refuse(ErrRegLocked);
+        } else {
+          state.mode = data & 1;
+          state.bank = (data >> 1) & 1;
+        }
+        break;
+      case RegChCmd:
+        if (data & 1) state.stopping = true;
+        if ((data & 2) && !state.armed) {
+          state.armed = true;
+          state.arm_waits.clear();
+          for (const auto& [handle, burst] : write_bursts_) {
+            for (const WriteBeat& beat : burst.beats) {
+              int beat_channel = 0;
+              int beat_bank = 0;
+              if (decode_memory(beat.address, &beat_channel, &beat_bank) == RegionProg &&
+                  beat_channel == channel && beat_bank != static_cast<int>(state.bank) &&
+                  beat.w_cycle < cycle_) {
+                state.arm_waits.insert(handle);
+              }
+            }
+          }
+          // Without a write in flight the arm completes within 3 cycles, and
+          // an END or STATUS read before then has no defined outcome.
+          state.ready_open = !state.arm_waits.empty();
+          state.ready_from = cycle_ + 3;
+        }
+        if (data & 4) {
+          state.armed = false;
+          state.arm_waits.clear();
+          state.ready_open = false;
+        }
+        break;
+      case RegChSkew:
+        if (locked) {
+          refuse(ErrRegLocked);
+        } else {
+          state.skew = data & 0xff;
+        }
+        break;
+      case RegChSlew:
+        if (locked) {
+          refuse(ErrRegLocked);
+        } else {
+          state.slew = data & 0xffff;
+        }
+        break;
+      case RegChTimeout:
+        if (data == 0) {
+          refuse(ErrRegValue);
+        } else {
+          state.timeout = data;
+        }
+        break;
+      case RegChViolation:
+        state.violation &= ~(data & 3);
+        break;
+      case RegChClipI:
+        state.clip_i = 0;
+        break;
+      case RegChClipQ:
+        state.clip_q = 0;
+        break;
+      default:
+        break;
+    }
+  }
+  results_[write.ticket] = result;
+}
+
+uint32_t Model::read_register(uint32_t address, bool log_probe, RegResult* result) {
+  const uint32_t offset = address & 0xff;
+  if (!register_mapped(address)) {
+    result->resp = RespDecerr;
+    result->care = 0;
+    return 0;
+  }
+
+  switch (address & 0xff00) {
+    case RegGlobalBase:
+      if (offset == RegId) return BlockId;
+      if (offset == RegVersion) return BlockVersion;
+      if (offset == RegScratch) return scratch_;
+      return 0;
+
+    case RegTimebaseBase:
+      switch (offset) {
+        case RegTimeLo:
+          time_hi_latch_ = static_cast<uint32_t>(time_ >> 32) & 0xffff;
+          return static_cast<uint32_t>(time_);
+        case RegTimeHi:
+          return time_hi_latch_;
+        case RegStartTimeLo:
+          return static_cast<uint32_t>(start_time_);
+        case RegStartTimeHi:
+          return static_cast<uint32_t>(start_time_ >> 32);
+        case RegChanSummary:
+          // A state change may reach the register one cycle late.
+          result->alt_valid = true;
+          result->alt_data = summary_before_;
+          return summary_word();
+        default:
+          return 0;
+      }
+
+    case RegTriggerBase:
+      if (offset < RegTrigGlitch) return triggers_[offset / 4].width;
+      if (offset < RegTrigLevel) return triggers_[(offset - RegTrigGlitch) / 4].glitches;
+      {
+        uint32_t levels = 0;
+        for (int trigger = 0; trigger < NumTriggers; ++trigger) {
+          if (triggers_[trigger].out) levels |= 1u << trigger;
+        }
+        return levels;
+      }
+
+    case RegErrlogBase: {
+      const size_t held = log_count();
+      switch (offset) {
+        case RegLogStatus:
+          return static_cast<uint32_t>(held);
+        case RegLogTimeLo:
+        case RegLogTimeHi:
+          if (held == 0) {
+            result->care = 0;
+            return 0;
+          }
+          if (log_probe || log_fifo_.front().time_low != log_fifo_.front().time_high) {
+            result->care = 0;
+          }
+          return offset == RegLogTimeLo ? static_cast<uint32_t>(log_fifo_.front().time_low)
+                                        : static_cast<uint32_t>(log_fifo_.front().time_low >> 32);
+        case RegLogInfo:
+          if (held == 0) {
+            result->care = 0x80000000;
+            return 0;
+          }
+          if (log_probe) {
+            ++pending_pops_;
+            result->log_probe = true;
+            result->care = 0;
+            return 0;
+          } else {
+            const LogRecord record = log_fifo_.front();
+            log_fifo_.pop_front();
+            return 0x80000000u | (record.source << 24) | (record.code << 16) | record.detail;
+          }
+        case RegLogDrops:
+          return log_drops_;
+        case RegLogSticky:
+          return log_sticky_;
+        case RegIrqStatus:
+          return irq_status_ | (held > 0 ? 1u : 0u);
+        case RegIrqEnable:
+          return irq_enable_;
+        default:
+          return 0;
+      }
+    }
+
+    case RegEnvBase:
+      return env_count_;
+
+    default:
+      break;
+  }
+
+  const int channel = static_cast<int>((address - RegChannelBase) / RegChannelSpan);
+  const Channel& state = channels_[channel];
+  switch (offset) {
+    case RegChCtrl:
+      // The bank select follows the active bank through swaps.
+      return state.mode | (state.bank << 1);
+    case RegChStatus:
+      // The halt address is only defined while a halt code is held, and the
+      // completion of an arm is only bounded.
+      if (state.halt_code == 0) result->care &= ~(0x3ffu << 16);
+      if (state.armed && (state.ready_open || cycle_ < state.ready_from)) {
+        result->care &= ~(1u << 5);
+      }
+      result->alt_valid = true;
+      result->alt_data = status_before_[channel];
+      return status_word(channel);
+    case RegChSkew:
+      return state.skew;
+    case RegChSlew:
+      return state.slew;
+    case RegChTimeout:
+      return state.timeout;
+    case RegChViolation:
+      return state.violation;
+    case RegChClipI:
+      return state.clip_i;
+    case RegChClipQ:
+      return state.clip_q;
+    case RegChPc:
+      // PC holds the address of the instruction that started last.
+      return state.pc_reg;
+    default:
+      return 0;
+  }
+}
+
+uint32_t Model::status_word(int channel) const {
+  const Channel& state = channels_[channel];
+  const bool ready = state.armed && !state.ready_open && cycle_ >= state.ready_from;
+  return state.state | (state.bank << 3) | (state.armed ? 1u << 4 : 0u) | (ready ? 1u << 5 : 0u) |
+         (state.halt_code << 8) | (state.halt_addr << 16);
+}
+
+uint32_t Model::summary_word() const {
+  uint32_t summary = 0;
+  for (int channel = 0; channel < NumChannels; ++channel) {
+    const unsigned state = channels_[channel].state;
+    if (busy(channel)) summary |= 1u << channel;
+    if (state == ChHalted) summary |= 1u << (8 + channel);
+    if (state == ChDone) summary |= 1u << (16 + channel);
+    if (state == ChStopped) summary |= 1u << (24 + channel);
+  }
+  return summary;
+}
+
+// =============================================================================
+// Error log
+// =============================================================================
+
+void Model::log_event(unsigned source, unsigned code, unsigned detail, uint64_t time_low,
+                      uint64_t time_high) {
+  LogRecord record;
+  record.time_low = time_low;
+  record.time_high = time_high;
+  record.source = source;
+  record.code = code;
+  record.detail = detail & 0xffff;
+  log_events_.push_back(record);
+}
+
+// An event fills its source slot in the next cycle, and the arbiter moves one
+// slot per cycle into the FIFO.
+void Model::log_advance() {
+  // arbiter
+  if (log_count() < static_cast<size_t>(LogDepth)) {
+    for (int step = 0; step < NumErrSources; ++step) {
+      const unsigned source = (log_pointer_ + step) % NumErrSources;
+      if (log_slot_full_[source]) {
+        log_fifo_.push_back(log_slot_[source]);
+        log_slot_full_[source] = false;
+        log_pointer_ = (source + 1) % NumErrSources;
+        break;
+      }
+    }
+  }
+
+  // events of the previous cycle
+  for (const LogRecord& record : log_events_) {
+    log_sticky_ |= 1u << record.source;
+    if (log_slot_full_[record.source]) {
+      if (log_drops_ != 0xffffffffu) ++log_drops_;
+    } else {
+      log_slot_[record.source] = record;
+      log_slot_full_[record.source] = true;
+    }
+  }
+  log_events_.clear();
+}
+
+std::string Model::log_resolve(uint64_t time, uint32_t info) {
+  if (pending_pops_ == 0) return "log record read with no pop outstanding in the model";
+  --pending_pops_;
+  const unsigned source = (info >> 24) & 0xf;
+  const unsigned code = (info >> 16) & 0xff;
+  const unsigned detail = info & 0xffff;
+  if (!(info >> 31)) {
+    return "log read empty, model holds " + std::to_string(log_fifo_.size()) + " records";
+  }
+
+  // Records of different sources that arrive close together may leave the
+  // arbiter in any order, so the pop is matched against the oldest few.
+  const size_t depth = std::min(log_fifo_.size(), LogMatchDepth);
+  for (size_t index = 0; index < depth; ++index) {
+    const LogRecord& record = log_fifo_[index];
+    if (record.source == source && record.code == code && record.detail == detail &&
+        time >= record.time_low && time <= record.time_high) {
+      log_fifo_.erase(log_fifo_.begin() + static_cast<long>(index));
+      return "";
+    }
+  }
+  std::string text = "log record time=" + std::to_string(time) + " src=" +
+                     std::to_string(source) + " code=" + error_name(code) + " detail=" +
+                     hex(detail) + " is not among the model's oldest:";
+  for (size_t index = 0; index < depth; ++index) {
+    const LogRecord& record = log_fifo_[index];
+    text += " [time=" + std::to_string(record.time_low);
+    if (record.time_high != record.time_low) text += ".." + std::to_string(record.time_high);
+    text += " src=" + std::to_string(record.source) + " code=" + error_name(record.code) +
+            " detail=" + hex(record.detail) + "]";
+  }
+  if (depth == 0) text += " none";
+  return text;
+}
+
+// =============================================================================
+// Memory map
+// =============================================================================
+
+Model::Region Model::decode_memory(uint32_t address, int* channel, int* bank) const {
+  address &= MemAddrMask;
+  if (address < MemEnvBase) {
+    *channel = static_cast<int>(address / MemProgChanSpan);
+    *bank = static_cast<int>((address / MemProgBankSpan) & 1);
+    return RegionProg;
+  }
+  if (address < MemEnvBase + MemEnvSpan) return RegionEnv;
+  if (address >= MemDescBase && address < MemDescBase + MemDescSpan) return RegionDesc;
+  return RegionNone;
+}
+
+unsigned Model::lock_bit(uint32_t address) const {
+  int channel = 0;
+  int bank = 0;
+  const Region region = decode_memory(address, &channel, &bank);
+  if (region == RegionProg) return static_cast<unsigned>(2 * channel + bank);
+  return 2 * NumChannels;
+}
+
+unsigned Model::lock_mask_now() const {
+  unsigned mask = 0;
+  bool any_busy = false;
+  for (int channel = 0; channel < NumChannels; ++channel) {
+    const Channel& state = channels_[channel];
+    const bool locked_busy = busy(channel);
+    any_busy |= locked_busy;
+    for (unsigned bank = 0; bank < 2; ++bank) {
+      const bool locked = bank == state.bank ? locked_busy : state.armed;
+      if (locked) mask |= 1u << (2 * channel + bank);
+    }
+  }
+  if (any_busy) mask |= 1u << (2 * NumChannels);
+  return mask;
+}
+
+void Model::record_locks() {
+  lock_history_.emplace_back(cycle_, lock_mask_now());
+  while (lock_history_.size() > LockHistory) lock_history_.pop_front();
+}
+
+// 0 unlocked throughout, 1 locked throughout, -1 changed or unknown
+int Model::lock_over(unsigned bit, uint64_t from, uint64_t to) const {
+  if (lock_history_.empty() || from < lock_history_.front().first) return -1;
+  bool seen_locked = false;
+  bool seen_free = false;
+  for (auto entry = lock_history_.rbegin(); entry != lock_history_.rend(); ++entry) {
+    if (entry->first > to) continue;
+    if (entry->first < from) break;
+    if ((entry->second >> bit) & 1) {
+      seen_locked = true;
+    } else {
+      seen_free = true;
+    }
+  }
+  if (seen_locked && seen_free) return -1;
+  return seen_locked ? 1 : 0;
+}
+
+Descriptor Model::descriptor(unsigned id) const {
+  const uint64_t raw = id == 0 ? 0 : desc_[id];
+  return {static_cast<uint32_t>(raw & 0x3fff), static_cast<uint32_t>((raw >> 16) & 0x7fff),
+          static_cast<uint32_t>(((raw >> 32) & 0xf) + 1)};
+}
+
+uint64_t Model::memory_word(uint32_t address) const {
+  int channel = 0;
+  int bank = 0;
+  address &= MemAddrMask;
+  switch (decode_memory(address, &channel, &bank)) {
+    case RegionProg:
+      return prog_[channel][bank][(address % MemProgBankSpan) / 8];
+    case RegionEnv: {
+      const uint32_t first = ((address - MemEnvBase) / 8) * 4;
+      uint64_t word = 0;
+      for (int index = 0; index < 4; ++index) {
+        word |= uint64_t{static_cast<uint16_t>(env_[first + index])} << (16 * index);
+      }
+      return word;
+    }
+    case RegionDesc: {
+      const uint32_t entry = (address - MemDescBase) / 8;
+      return entry == 0 ? 0 : desc_[entry];
+    }
+    default:
+      return 0;
+  }
+}
+
+uint64_t Model::merge_word(uint32_t address, uint64_t old_word, uint64_t data,
+                           unsigned strobe) const {
+  uint64_t word = old_word;
+  for (int byte = 0; byte < 8; ++byte) {
+    if ((strobe >> byte) & 1) {
+      const uint64_t mask = uint64_t{0xff} << (8 * byte);
+      word = (word & ~mask) | (data & mask);
+    }
+  }
+  int channel = 0;
+  int bank = 0;
+  if (decode_memory(address, &channel, &bank) == RegionDesc) {
+    const uint32_t entry = ((address & MemAddrMask) - MemDescBase) / 8;
+    return entry == 0 ? 0 : word & DescFieldMask;
+  }
+  return word;
+}
+
+void Model::store_word(uint32_t address, uint64_t word) {
+  int channel = 0;
+  int bank = 0;
+  address &= MemAddrMask;
+  switch (decode_memory(address, &channel, &bank)) {
+    case RegionProg:
+      prog_[channel][bank][(address % MemProgBankSpan) / 8] = word;
+      break;
+    case RegionEnv: {
+      const uint32_t first = ((address - MemEnvBase) / 8) * 4;
+      for (int index = 0; index < 4; ++index) {
+        env_[first + index] = static_cast<int16_t>(word >> (16 * index));
+      }
+      break;
+    }
+    case RegionDesc: {
+      const uint32_t entry = (address - MemDescBase) / 8;
+      if (entry != 0) desc_[entry] = word & DescFieldMask;
+      break;
+    }
+    default:
+      break;
+  }
+}
+
+uint32_t Model::beat_address(uint32_t address, unsigned size, unsigned burst,
+                             unsigned beat) const {
+  if (burst == BurstFixed || beat == 0) return address & MemAddrMask;
+  const uint32_t bytes = 1u << std::min(size, 3u);
+  const uint32_t aligned = address & ~(bytes - 1);
+  return (aligned + beat * bytes) & MemAddrMask;
+}
+
+// =============================================================================
+// Memory port
+// =============================================================================
+
+int Model::mem_aw(uint32_t address, unsigned length, unsigned size, unsigned burst) {
+  const int handle = next_handle_++;
+  WriteBurst& entry = write_bursts_[handle];
+  entry.address = address & MemAddrMask;
+  entry.length = length;
+  entry.size = size;
+  entry.burst = burst;
+  entry.aw_cycle = cycle_;
+  return handle;
+}
+
+void Model::mem_w(int handle, uint64_t data, unsigned strobe) {
+  WriteBurst& entry = write_bursts_.at(handle);
+  const unsigned beat = static_cast<unsigned>(entry.beats.size());
+  entry.beats.push_back(
+      {beat_address(entry.address, entry.size, entry.burst, beat), data, strobe, cycle_});
+}
+
+MemCheck Model::mem_b(int handle, unsigned dut_resp) {
+  MemCheck check;
+  const auto found = write_bursts_.find(handle);
+  if (found == write_bursts_.end()) {
+    check.problem = "write response for an unknown burst";
+    return check;
+  }
+  const WriteBurst entry = found->second;
+  write_bursts_.erase(found);
+
+  const bool bad_burst = entry.burst > BurstIncr || entry.size > 3;
+  enum { Allowed, Refused, Unmapped, Racy };
+  std::vector<int> outcome(entry.beats.size(), Allowed);
+  unsigned definite = RespOkay;
+  int racy = 0;
+  for (size_t beat = 0; beat < entry.beats.size(); ++beat) {
+    const WriteBeat& item = entry.beats[beat];
+    int channel = 0;
+    int bank = 0;
+    if (bad_burst) {
+      outcome[beat] = Refused;
+    } else if (decode_memory(item.address, &channel, &bank) == RegionNone) {
+      outcome[beat] = Unmapped;
+    } else {
+      const int lock = lock_over(lock_bit(item.address), item.w_cycle, cycle_);
+      outcome[beat] = lock == 0 ? Allowed : (lock == 1 ? Refused : Racy);
+    }
+    if (outcome[beat] == Refused) definite = worse(definite, RespSlverr);
+    if (outcome[beat] == Unmapped) definite = worse(definite, RespDecerr);
+    if (outcome[beat] == Racy) ++racy;
+  }
+  if (entry.beats.size() != entry.length + 1) {
+    errors_.push_back("write burst closed with " + std::to_string(entry.beats.size()) +
+                      " beats for AWLEN " + std::to_string(entry.length));
+  }
+
+  // A beat that meets a lock change may land either way. The response
+  // settles a single such beat, and leaves several of them unknown.
+  const unsigned low = definite;
+  const unsigned high = racy ? worse(definite, RespSlverr) : definite;
+  if (dut_resp == RespDecide) dut_resp = low;
+  check.resp = dut_resp;
+  if (dut_resp != low && dut_resp != high) {
+    check.problem = "BRESP " + std::to_string(dut_resp) + ", expected " + std::to_string(low) +
+                    (high != low ? " or " + std::to_string(high) : "");
+  }
+  const bool racy_allowed = dut_resp == RespOkay;
+  const bool racy_known = racy == 0 || dut_resp == RespOkay ||
+                          (dut_resp == RespSlverr && definite == RespOkay && racy == 1);
+  for (size_t beat = 0; beat < entry.beats.size(); ++beat) {
+    if (outcome[beat] != Racy) continue;
+    if (!racy_known) {
+      forget(entry.beats[beat].address, entry.beats[beat].strobe);
+      notes_.push_back("write beat at " + hex(entry.beats[beat].address) +
+                       " met a lock change and its outcome is unknown");
+      outcome[beat] = Unmapped;
+    } else {
+      outcome[beat] = racy_allowed ? Allowed : Refused;
+      notes_.push_back("write beat at " + hex(entry.beats[beat].address) + " met a lock change and was " +
+                       (racy_allowed ? "written" : "refused"));
+    }
+  }
+
+  // log and commit
+  const uint64_t aw_time = time_at(entry.aw_cycle);
+  if (bad_burst) log_event(SrcHostMem, ErrMemBurst, entry.address >> 4, aw_time, time_);
+  for (size_t beat = 0; beat < entry.beats.size(); ++beat) {
+    const WriteBeat& item = entry.beats[beat];
+    if (outcome[beat] == Refused && !bad_burst) {
+      log_event(SrcHostMem, ErrMemLocked, item.address >> 4, time_at(item.w_cycle), time_);
+    }
+    if (outcome[beat] != Allowed) continue;
+    const uint64_t before = memory_word(item.address);
+    const uint64_t after = merge_word(item.address, before, item.data, item.strobe);
+    store_word(item.address, after);
+    known_[(item.address & MemAddrMask) >> 3] |= static_cast<uint8_t>(item.strobe);
+    landed_.push_back({item.address >> 3, before, after, cycle_, landed_sequence_++});
+  }
+
+  // swap arms waiting for this burst
+  for (Channel& state : channels_) {
+    if (state.armed && state.arm_waits.erase(handle) && state.arm_waits.empty()) {
+      state.ready_open = false;
+      state.ready_from = std::max(state.ready_from, cycle_ + 3);
+    }
+  }
+  prune_landed();
+  return check;
+}
+
+int Model::mem_ar(uint32_t address, unsigned length, unsigned size, unsigned burst) {
+  const int handle = next_handle_++;
+  ReadBurst& entry = read_bursts_[handle];
+  entry.address = address & MemAddrMask;
+  entry.length = length;
+  entry.size = size;
+  entry.burst = burst;
+  entry.ar_cycle = cycle_;
+  return handle;
+}
+
+MemCheck Model::mem_r(int handle, unsigned beat, unsigned dut_resp, uint64_t dut_data) {
+  MemCheck check;
+  const auto found = read_bursts_.find(handle);
+  if (found == read_bursts_.end()) {
+    check.problem = "read data for an unknown burst";
+    return check;
+  }
+  ReadBurst& entry = found->second;
+  const uint32_t address = beat_address(entry.address, entry.size, entry.burst, beat);
+  const bool bad_burst = entry.burst > BurstIncr || entry.size > 3;
+  const bool decide = dut_resp == RespDecide;
+  const std::string where = "read beat " + std::to_string(beat) + " at " + hex(address) + ": ";
+
+  int channel = 0;
+  int bank = 0;
+  if (bad_burst) {
+    if (!entry.burst_logged) {
+      log_event(SrcHostMem, ErrMemBurst, entry.address >> 4, time_at(entry.ar_cycle), time_);
+      entry.burst_logged = true;
+    }
+    check.resp = RespSlverr;
+    if (!decide && (dut_resp != RespSlverr || dut_data != 0)) {
+      check.problem = where + "expected SLVERR with zero data for a bad burst";
+    }
+  } else if (decode_memory(address, &channel, &bank) == RegionNone) {
+    check.resp = RespDecerr;
+    if (!decide && dut_resp != RespDecerr) check.problem = where + "expected DECERR";
+  } else {
+    const int lock = lock_over(lock_bit(address), entry.ar_cycle, cycle_);
+    const bool refused = lock == 1 || (lock == -1 && dut_resp == RespSlverr);
+    if (refused) {
+      log_event(SrcHostMem, ErrMemLocked, address >> 4, time_at(entry.ar_cycle), time_);
+      check.resp = RespSlverr;
+      if (!decide && (dut_resp != RespSlverr || dut_data != 0)) {
+        check.problem = where + "expected SLVERR with zero data for a locked memory";
+      }
+    } else if (!decide && dut_resp != RespOkay) {
+      check.problem = where + "expected OKAY, got " + std::to_string(dut_resp);
+    } else {
+      // Every value the word held while the read was outstanding is valid.
+      const uint32_t word = address >> 3;
+      uint64_t value = memory_word(address);
+      for (auto item = landed_.rbegin(); item != landed_.rend(); ++item) {
+        if (item->word == word && item->b_cycle > entry.ar_cycle) value = item->before;
+      }
+      std::vector<uint64_t> valid = {value};
+      for (const Landed& item : landed_) {
+        if (item.word == word && item.b_cycle > entry.ar_cycle) valid.push_back(item.after);
+      }
+      uint64_t pending = valid.back();
+      for (const auto& [write_handle, burst] : write_bursts_) {
+        for (const WriteBeat& item : burst.beats) {
+          if ((item.address >> 3) != word) continue;
+          pending = merge_word(item.address, pending, item.data, item.strobe);
+          valid.push_back(pending);
+        }
+      }
+      check.resp = RespOkay;
+      check.data = valid.back();
+
+      // Bytes never written read as whatever the macro powered up with.
+      uint64_t care = 0;
+      for (int byte = 0; byte < 8; ++byte) {
+        if ((known_[word] >> byte) & 1) care |= uint64_t{0xff} << (8 * byte);
+      }
+      bool matched = false;
+      for (uint64_t candidate : valid) matched |= ((candidate ^ dut_data) & care) == 0;
+      if (!decide && !matched) {
+        check.problem = where + "data " + hex(dut_data) + ", expected " + hex(valid.front());
+        for (size_t index = 1; index < valid.size(); ++index) {
+          check.problem += " or " + hex(valid[index]);
+        }
+        if (care != ~uint64_t{0}) check.problem += " under byte mask " + hex(care);
+      }
+    }
+  }
+
+  if (beat >= entry.length) {
+    read_bursts_.erase(found);
+    prune_landed();
+  }
+  return check;
+}
+
+void Model::forget(uint32_t address, unsigned strobe) {
+  const uint32_t word = (address & MemAddrMask) >> 3;
+  if (word != MemDescBase / 8) known_[word] &= static_cast<uint8_t>(~strobe);
+}
+
+bool Model::envelope_known(const Descriptor& entry) const {
+  for (uint32_t sample = entry.start; sample < entry.start + entry.length; ++sample) {
+    const uint32_t word = (MemEnvBase >> 3) + sample / 4;
+    const unsigned bytes = 3u << (2 * (sample % 4));
+    if ((known_[word] & bytes) != bytes) return false;
+  }
+  return true;
+}
+
+void Model::prune_landed() {
+  uint64_t oldest = cycle_;
+  for (const auto& [handle, burst] : read_bursts_) oldest = std::min(oldest, burst.ar_cycle);
+  while (!landed_.empty() && landed_.front().b_cycle <= oldest) landed_.pop_front();
+}
+
+}  // namespace kq

@@ -1,0 +1,235 @@
+// =============================================================================
+// kq_model_selftest.cpp : reference model checks against specification numbers
+// =============================================================================
+
+#include <cmath>
+#include <cstdio>
+#include <string>
+
+#include "kq_dsp.h"
+#include "kq_isa.h"
+#include "kq_model.h"
+
+using namespace kq;
+
+namespace {
+
+int failures = 0;
+int checks = 0;
+
+void check(bool condition, const std::string& what) {
+  ++checks;
+  if (!condition) {
+    ++failures;
+    printf("FAIL %s\n", what.c_str());
+  }
+}
+
+// =============================================================================
+// Direct driver
+// =============================================================================
+
+class Driver {
+ public:
+  Driver() {
+    for (int cycle = 0; cycle < 4; ++cycle) {
+      model.begin_cycle();
+      model.end_cycle(false, 0);
+    }
+    model.begin_cycle();
+  }
+
+  void step(int cycles = 1) {
+    for (int cycle = 0; cycle < cycles; ++cycle) {
+      for (const std::string& error : model.take_errors()) check(false, "model: " + error);
+      model.end_cycle(true, trig);
+      model.begin_cycle();
+    }
+  }
+
+  // Accepts a register write in this cycle and returns the accept time.
+  uint64_t write(uint32_t address, uint32_t data) {
+    const uint64_t accepted = model.time_base();
+    const int ticket = model.reg_write(address, data, 0xf);
+    RegResult result;
+    while (!model.reg_result(ticket, &result)) step();
+    check(result.resp == RespOkay || result.alt_resp == RespOkay,
+          "write to " + std::to_string(address) + " answered " + std::to_string(result.resp));
+    return accepted;
+  }
+
+  uint32_t read(uint32_t address) {
+    const int ticket = model.reg_read(address);
+    RegResult result;
+    while (!model.reg_result(ticket, &result)) step();
+    return result.data;
+  }
+
+  void write_word(uint32_t address, uint64_t word) {
+    const int handle = model.mem_aw(address, 0, 3, BurstIncr);
+    model.mem_w(handle, word, 0xff);
+    step();
+    const MemCheck result = model.mem_b(handle, RespOkay);
+    check(result.problem.empty(), "memory write: " + result.problem);
+  }
+
+  void program(int channel, int bank, const std::vector<uint64_t>& words) {
+    for (size_t index = 0; index < words.size(); ++index) {
+      write_word(channel * MemProgChanSpan + bank * MemProgBankSpan + 8 * index, words[index]);
+    }
+  }
+
+  Model model;
+  unsigned trig = 0;
+};
+
+uint64_t assemble_line(const std::string& mnemonic, const AsmFields& fields) {
+  uint64_t word = 0;
+  std::string error;
+  check(assemble(mnemonic, fields, &word, &error), "assemble " + mnemonic + ": " + error);
+  return word;
+}
+
+// =============================================================================
+// Checks
+// =============================================================================
+
+void check_stretch_table() {
+  static const unsigned expected[17] = {0,    65536, 32768, 21845, 16384, 13107, 10923, 9362, 8192,
+                                        7282, 6554,  5958,  5461,  5041,  4681,  4369,  4096};
+  for (unsigned stretch = 1; stretch <= 16; ++stretch) {
+    check(stretch_step(stretch) == expected[stretch], "R(" + std::to_string(stretch) + ")");
+  }
+}
+
+void check_sincos() {
+  const double pi = std::acos(-1.0);
+  double worst = 0;
+  for (uint64_t phase = 0; phase < (uint64_t{1} << 32); phase += 997 * 4099) {
+    const SinCos value = sincos(static_cast<uint32_t>(phase));
+    const double angle = 2 * pi * static_cast<double>(phase) / 4294967296.0;
+    worst = std::max(worst, std::fabs(value.sin - SincosFull * std::sin(angle)));
+    worst = std::max(worst, std::fabs(value.cos - SincosFull * std::cos(angle)));
+    check(std::abs(value.sin) <= SincosFull && std::abs(value.cos) <= SincosFull,
+          "sincos range at phase " + std::to_string(phase));
+  }
+  // First-order correction over 1/1024 of a turn leaves a few LSB.
+  check(worst < 8.0, "sincos error " + std::to_string(worst) + " LSB");
+  check(sincos_table().sine[0] == 402, "S[0] = round(131071 sin(pi/1024))");
+}
+
+void check_rounding() {
+  check(rnd(3, 1) == 2 && rnd(-3, 1) == -1 && rnd(-1, 1) == 0, "rnd ties toward plus infinity");
+  check(sat16(40000) == 32767 && sat16(-40000) == -32768, "sat16");
+}
+
+void check_dc_pulse_timing() {
+  Driver driver;
+  const int amplitude = 12000;
+  driver.program(0, 0,
+                 {assemble_line("sta", {{"amp", amplitude}, {"dur", 10}}),
+                  assemble_line("wait", {{"dur", 5}}), assemble_line("end", {})});
+  driver.write(RegChannelBase + RegChCtrl, 1);
+  driver.step(4);
+  const uint64_t accepted = driver.write(RegTimebaseBase + RegStartCmd, 0x001);
+  const uint64_t start = accepted + LStart;
+  const uint64_t first = start + LOut;
+
+  // Find the first cycle with a non-zero lane and compare with the rule.
+  uint64_t seen = 0;
+  int32_t value = 0;
+  for (int cycle = 0; cycle < 80 && seen == 0; ++cycle) {
+    if (driver.model.dac_i(0, 0) != 0) {
+      seen = driver.model.time_base();
+      value = driver.model.dac_i(0, 0);
+    }
+    driver.step();
+  }
+  check(seen == first, "DC pulse first sample at S + L_OUT, seen " + std::to_string(seen) +
+                           " expected " + std::to_string(first));
+  check(value == amplitude, "DC level with the flat envelope equals A");
+
+  // drain, DONE after L_DRAIN
+  const uint64_t end_time = start + 15;
+  while (driver.model.time_base() < end_time + LDrain - 1) driver.step();
+  check(driver.model.state(0) == ChDraining, "DRAINING until H + L_DRAIN - 1");
+  driver.step();
+  check(driver.model.state(0) == ChDone, "DONE at H + L_DRAIN");
+  check((driver.read(RegChannelBase + RegChStatus) & 7) == ChDone, "STATUS reads DONE");
+}
+
+void check_slew_ramp() {
+  Driver driver;
+  driver.program(0, 0, {assemble_line("sta", {{"amp", 1000}, {"dur", 20}}), assemble_line("end", {})});
+  driver.write(RegChannelBase + RegChCtrl, 1);
+  driver.write(RegChannelBase + RegChSlew, 30);
+  driver.step(4);
+  const uint64_t accepted = driver.write(RegTimebaseBase + RegStartCmd, 0x001);
+  while (driver.model.time_base() < accepted + LStart + LOut) driver.step();
+  std::string lanes;
+  bool ok = true;
+  for (int cycle = 0; cycle < 12; ++cycle) {
+    for (int lane = 0; lane < Lanes; ++lane) {
+      const int sample = 4 * cycle + lane;
+      const int expected = std::min(1000, 30 * (sample + 1));
+      ok &= driver.model.dac_i(0, lane) == expected;
+      ok &= driver.model.dac_q(0, lane) == 0;
+    }
+    driver.step();
+  }
+  check(ok, "DC slew ramp rises 30 per sample from zero to the level");
+}
+
+void check_absolute_start() {
+  for (int delay : {LStart - 1, LStart, 1000}) {
+    Driver driver;
+    driver.program(0, 0, {assemble_line("sta", {{"amp", 5}, {"dur", 3}}), assemble_line("end", {})});
+    driver.step(10);
+    // The START is accepted in the cycle the START_TIME write is answered.
+    const uint64_t planned = driver.model.time_base() + LReg + delay;
+    driver.write(RegTimebaseBase + RegStartTimeLo, static_cast<uint32_t>(planned));
+    const uint64_t accepted = driver.write(RegTimebaseBase + RegStartCmd, 0x101);
+    check(accepted + delay == planned, "absolute START planned delay");
+    driver.step(4);
+    const bool primed = driver.model.state(0) == ChPrimed;
+    check(primed == (delay >= LStart), "absolute START " + std::to_string(delay) +
+                                           (primed ? " accepted" : " refused"));
+  }
+}
+
+void check_sync_timing() {
+  Driver driver;
+  driver.program(0, 0,
+                 {assemble_line("sync", {{"trig", 1}, {"timeout", 400}}),
+                  assemble_line("sta", {{"amp", 77}, {"dur", 4}}), assemble_line("end", {})});
+  driver.write(RegChannelBase + RegChCtrl, 1);
+  driver.write(RegTriggerBase + 4, 3);
+  const uint64_t accepted = driver.write(RegTimebaseBase + RegStartCmd, 0x001);
+  const uint64_t start = accepted + LStart;
+  while (driver.model.time_base() < start + 20) driver.step();
+  const uint64_t rise = driver.model.time_base();
+  driver.trig = 2;
+  driver.step(5);
+  driver.trig = 0;
+  const uint64_t edge = rise + 2 + 3;
+  uint64_t seen = 0;
+  for (int cycle = 0; cycle < 60 && seen == 0; ++cycle) {
+    if (driver.model.dac_i(0, 0) != 0) seen = driver.model.time_base();
+    driver.step();
+  }
+  check(seen == edge + LSync + LOut, "SYNC resumes at E + L_SYNC");
+}
+
+}  // namespace
+
+int main() {
+  check_stretch_table();
+  check_sincos();
+  check_rounding();
+  check_dc_pulse_timing();
+  check_slew_ramp();
+  check_absolute_start();
+  check_sync_timing();
+  printf("%s model self-test: %d checks, %d failed\n", failures ? "FAIL" : "PASS", checks, failures);
+  return failures ? 1 : 0;
+}
