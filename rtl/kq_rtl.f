@@ -27,6 +27,10 @@ rtl/nco/kq_sincos.sv
 rtl/nco/kq_nco.sv
 rtl/env/kq_env.sv
 rtl/env/kq_env_mem.sv
+rtl/cond/kq_qmc.sv
+rtl/cond/kq_fir_leaf.sv
+rtl/cond/kq_fir.sv
+rtl/cond/kq_iir.sv
 rtl/cond/kq_skew.sv
 rtl/cond/kq_cond.sv
 rtl/channel/kq_ch_regs.sv
@@ -51,4 +55,5 @@ rtl/readout/kq_ro_demod.sv
 rtl/meas/kq_rdo_arb.sv
 rtl/meas/kq_outcome.sv
 rtl/meas/kq_meas.sv
+rtl/meas/kq_stats.sv
 rtl/top/kq_top.sv

@@ -8,7 +8,8 @@ module kq_ch_regs_chk
     parameter int ClipWidth = RegDataWidth,
 
     localparam int ClipCountWidth = $clog2(Lanes + 1),
-    localparam int RuleStepWidth  = 16
+    localparam int RuleStepWidth  = 16,
+    localparam int CoefBits       = 896
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -38,7 +39,9 @@ module kq_ch_regs_chk
     input logic [NumFrames-1:0]                     rule_enable,
     input logic [NumFrames-1:0]                     rule_polarity,
     input logic [NumFrames-1:0][ResultBitWidth-1:0] rule_bit,
-    input logic [NumFrames-1:0][ RuleStepWidth-1:0] rule_step
+    input logic [NumFrames-1:0][ RuleStepWidth-1:0] rule_step,
+
+    input logic [CoefBits-1:0] coefficients
 );
 
   localparam int CtrlBankBit = 1;
@@ -46,6 +49,17 @@ module kq_ch_regs_chk
   // one rule word per frame from 0x40
   localparam logic [7:0] RegChRule = 8'h40;
   localparam logic [7:0] RegChRuleEnd = RegChRule + 8'(4 * NumFrames);
+
+  // Coefficient words from the IIR at 0x50 to the last FIR_Q word at 0xdc,
+  // with a hole at 0x9c
+  localparam logic [7:0] RegChCoef = 8'h50;
+  localparam logic [7:0] RegChCoefEnd = 8'he0;
+  localparam logic [7:0] RegChHole = 8'h9c;
+
+  // Reset image, listed from the last IIR B word down to QMC_I
+  localparam logic [CoefBits-1:0] CoefReset = {
+    288'd0, 240'd0, 16'h4000, 240'd0, 16'h4000, 32'd0, 32'h4000_0000, 32'h0000_4000
+  };
 
   logic [7:0] offset;
   logic known;
@@ -58,6 +72,7 @@ module kq_ch_regs_chk
   logic [ClipWidth-1:0] clip_q_model;
   logic model_valid;
   logic rule_write;
+  logic coef_write;
   logic [$bits(rule_enable)+$bits(rule_polarity)+$bits(rule_bit)+$bits(rule_step)-1:0] rules;
 
   assign offset = {addr, 2'b00};
@@ -67,7 +82,7 @@ module kq_ch_regs_chk
       RegChCtrl, RegChCmd, RegChStatus, RegChSkew, RegChSlew, RegChTimeout, RegChViolation,
       RegChClipI, RegChClipQ, RegChPc:
       known = 1'b1;
-      default: known = (offset >= RegChRule) && (offset < RegChRuleEnd);
+      default: known = ((offset >= RegChRule) && (offset < RegChRuleEnd)) || coef_offset(offset);
     endcase
   end
 
@@ -76,6 +91,7 @@ module kq_ch_regs_chk
   assign pulses = {stop, arm, disarm, bank_write};
   assign rules = {rule_enable, rule_polarity, rule_bit, rule_step};
   assign rule_write = valid && write && (offset >= RegChRule) && (offset < RegChRuleEnd);
+  assign coef_write = valid && write && coef_offset(offset);
   assign bank_change = (wdata[CtrlBankBit] != active_bank);
   assign settings_write = valid && write &&
       (offset == RegChCtrl || offset == RegChSkew || offset == RegChSlew);
@@ -86,6 +102,10 @@ module kq_ch_regs_chk
     clip_i_model <= add_clips(clip_i, valid && write && offset == RegChClipI, clip_i_count);
     clip_q_model <= add_clips(clip_q, valid && write && offset == RegChClipQ, clip_q_count);
   end
+
+  function automatic logic coef_offset(logic [7:0] value);
+    return (value >= RegChCoef) && (value < RegChCoefEnd) && (value != RegChHole);
+  endfunction
 
   function automatic logic [ClipWidth-1:0] add_clips(logic [ClipWidth-1:0] count, logic clear,
                                                      logic [ClipCountWidth-1:0] increment);
@@ -148,6 +168,10 @@ module kq_ch_regs_chk
   assert property (rule_write |=> ack && !error)
   else $error("kq_ch_regs_chk: feedback rule write refused");
 
+  a_coef_free :
+  assert property (coef_write |=> ack && !error)
+  else $error("kq_ch_regs_chk: coefficient write refused");
+
   a_timeout_nonzero :
   assert property (default_timeout != '0)
   else $error("kq_ch_regs_chk: default timeout is zero");
@@ -167,6 +191,14 @@ module kq_ch_regs_chk
   a_rules_held :
   assert property ($past(rst_n) && !$past(rule_write) |-> $stable(rules))
   else $error("kq_ch_regs_chk: feedback rules changed without a rule write");
+
+  a_coef_held :
+  assert property ($past(rst_n) && !$past(coef_write) |-> $stable(coefficients))
+  else $error("kq_ch_regs_chk: coefficients changed without a coefficient write");
+
+  a_coef_reset :
+  assert property (disable iff (1'b0) !rst_n |=> coefficients == CoefReset)
+  else $error("kq_ch_regs_chk: coefficients not at their identity after reset");
 
   // ===========================================================================
   // Clip counters
@@ -212,5 +244,6 @@ bind kq_ch_regs kq_ch_regs_chk #(
     .rule_enable    (rule_enable),
     .rule_polarity  (rule_polarity),
     .rule_bit       (rule_bit),
-    .rule_step      (rule_step)
+    .rule_step      (rule_step),
+    .coefficients   ({iir_b, iir_a, fir_taps_q, fir_taps_i, qmc_offset, qmc_matrix})
 );

@@ -5,11 +5,14 @@
 module kq_cond_chk
   import kq_pkg::*;
 #(
-    localparam int ClipCountWidth = $clog2(Lanes + 1)
+    localparam int ClipCountWidth = $clog2(Lanes + 1),
+    localparam int X1Width        = SampleWidth + 3
 ) (
     input logic                                       clk,
     input logic                                       rst_n,
     input logic                                       in_zero,
+    input logic                                       dc_mode,
+    input logic [         Lanes-1:0][    X1Width-1:0] x1_q,
     input logic [     SkewWidth-1:0]                  skew,
     input logic [         Lanes-1:0]                  rotated_zero,
     input logic [         Lanes-1:0][SampleWidth-1:0] dac_i,
@@ -19,7 +22,7 @@ module kq_cond_chk
 );
 
   // Cycles from the stage 9 input to the rotate, the clip count and the DAC
-  localparam int RotateDelay = 8;
+  localparam int RotateDelay = 9;
   localparam int ClipDelay = 8;
   localparam int DacDelay = 10;
   localparam int LaneShiftWidth = $clog2(Lanes);
@@ -103,6 +106,14 @@ module kq_cond_chk
   else $error("kq_cond_chk: DAC not zero after reset");
 
   // ===========================================================================
+  // DC mode
+  // ===========================================================================
+
+  a_dc_q_zero :
+  assert property (dc_mode && $past(dc_mode) && $past(dc_mode, 2) |-> x1_q == '0)
+  else $error("kq_cond_chk: Q sample %h after the matrix in DC mode", x1_q);
+
+  // ===========================================================================
   // Clip counts
   // ===========================================================================
 
@@ -120,6 +131,8 @@ bind kq_cond kq_cond_chk u_kq_cond_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .in_zero     (in.zero),
+    .dc_mode     (dc_mode),
+    .x1_q        (x1_q),
     .skew        (skew),
     .rotated_zero(rotated_zero),
     .dac_i       (dac_i),

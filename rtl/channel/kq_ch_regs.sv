@@ -9,7 +9,11 @@ module kq_ch_regs
 
     localparam int ClipCountWidth = $clog2(Lanes + 1),
     localparam int RuleStepLsb = 16,
-    localparam int RuleStepWidth = RegDataWidth - RuleStepLsb
+    localparam int RuleStepWidth = RegDataWidth - RuleStepLsb,
+    localparam int CoefWidth = 16,
+    localparam int FirTaps = 16,
+    localparam int IirCoefWidth = 18,
+    localparam int IirSections = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -47,7 +51,15 @@ module kq_ch_regs
     output logic [NumFrames-1:0]                     rule_enable,
     output logic [NumFrames-1:0]                     rule_polarity,
     output logic [NumFrames-1:0][ResultBitWidth-1:0] rule_bit,
-    output logic [NumFrames-1:0][ RuleStepWidth-1:0] rule_step
+    output logic [NumFrames-1:0][ RuleStepWidth-1:0] rule_step,
+
+    // conditioning coefficients
+    output logic [            3:0][  CoefWidth-1:0]                   qmc_matrix,
+    output logic [            1:0][SampleWidth-1:0]                   qmc_offset,
+    output logic [    FirTaps-1:0][  CoefWidth-1:0]                   fir_taps_i,
+    output logic [    FirTaps-1:0][  CoefWidth-1:0]                   fir_taps_q,
+    output logic [IirSections-1:0][      Lanes-1:0][IirCoefWidth-1:0] iir_a,
+    output logic [IirSections-1:0][      Lanes-1:0][IirCoefWidth-1:0] iir_b
 );
 
   // ===========================================================================
@@ -97,6 +109,36 @@ module kq_ch_regs
   localparam logic [7:0] RegChRule = 8'h40;
   localparam offset_t OffsetRule = RegChRule[OffsetMsb:OffsetLsb];
 
+  // Coefficient words. The IIR words run A_1, B_1, A_2, B_2 from 0x50, and
+  // each FIR word holds two taps.
+  localparam logic [7:0] RegChIir = 8'h50;
+  localparam logic [7:0] RegChQmcI = 8'h90;
+  localparam logic [7:0] RegChQmcQ = 8'h94;
+  localparam logic [7:0] RegChOffset = 8'h98;
+  localparam logic [7:0] RegChFirI = 8'ha0;
+  localparam logic [7:0] RegChFirQ = 8'hc0;
+
+  localparam int IirGroups = 2 * IirSections;
+  localparam int IirTermWidth = $clog2(Lanes);
+  localparam int IirIndexWidth = $clog2(IirGroups * Lanes);
+  localparam int FirWords = FirTaps / 2;
+  localparam int FirWordWidth = $clog2(FirWords);
+
+  localparam offset_t OffsetIir = RegChIir[OffsetMsb:OffsetLsb];
+  localparam offset_t OffsetQmcI = RegChQmcI[OffsetMsb:OffsetLsb];
+  localparam offset_t OffsetQmcQ = RegChQmcQ[OffsetMsb:OffsetLsb];
+  localparam offset_t OffsetOffset = RegChOffset[OffsetMsb:OffsetLsb];
+  localparam offset_t OffsetFirI = RegChFirI[OffsetMsb:OffsetLsb];
+  localparam offset_t OffsetFirQ = RegChFirQ[OffsetMsb:OffsetLsb];
+
+  typedef logic [3:0][CoefWidth-1:0] matrix_t;
+  typedef logic [FirTaps-1:0][CoefWidth-1:0] fir_taps_t;
+
+  // Identity: m11 = m22 = 1.0 and h[0] = 1.0 in Q2.14
+  localparam logic [CoefWidth-1:0] Unity = CoefWidth'(1 << (CoefWidth - 2));
+  localparam matrix_t MatrixReset = {Unity, {(2 * CoefWidth) {1'b0}}, Unity};
+  localparam fir_taps_t FirReset = fir_taps_t'(Unity);
+
   offset_t offset;
   logic decoded;
   logic locked;
@@ -108,6 +150,14 @@ module kq_ch_regs
   logic violation_write;
   logic rule_access;
   logic [FrameIdWidth-1:0] rule_frame;
+  logic iir_access;
+  logic [IirIndexWidth-1:0] iir_index;
+  logic [IirIndexWidth-IirTermWidth-1:0] iir_group;
+  logic [IirTermWidth-1:0] iir_term;
+  logic fir_i_access;
+  logic fir_q_access;
+  logic [FirWordWidth-1:0] fir_word;
+  logic [IirGroups-1:0][Lanes-1:0][IirCoefWidth-1:0] iir_words;
   logic [RegDataWidth-1:0] read_value;
 
   logic late_flag;
@@ -133,12 +183,20 @@ module kq_ch_regs
   assign rule_access = (offset >> FrameIdWidth) == (OffsetRule >> FrameIdWidth);
   assign rule_frame = offset[FrameIdWidth-1:0];
 
+  assign iir_index = IirIndexWidth'(offset - OffsetIir);
+  assign iir_access = (offset >= OffsetIir) && (offset < OffsetIir + offset_t'(IirGroups * Lanes));
+  assign iir_group = iir_index[IirIndexWidth-1:IirTermWidth];
+  assign iir_term = iir_index[IirTermWidth-1:0];
+  assign fir_i_access = (offset >> FirWordWidth) == (OffsetFirI >> FirWordWidth);
+  assign fir_q_access = (offset >> FirWordWidth) == (OffsetFirQ >> FirWordWidth);
+  assign fir_word = offset[FirWordWidth-1:0];
+
   always_comb begin
     case (offset)
       OffsetCtrl, OffsetCmd, OffsetStatus, OffsetSkew, OffsetSlew, OffsetTimeout,
-      OffsetViolation, OffsetClipI, OffsetClipQ, OffsetPc:
+      OffsetViolation, OffsetClipI, OffsetClipQ, OffsetPc, OffsetQmcI, OffsetQmcQ, OffsetOffset:
       decoded = regs.valid;
-      default: decoded = regs.valid && rule_access;
+      default: decoded = regs.valid && (rule_access || iir_access || fir_i_access || fir_q_access);
     endcase
   end
 
@@ -196,6 +254,42 @@ module kq_ch_regs
       rule_bit[rule_frame]      <= regs.wdata[RuleBitLsb+:ResultBitWidth];
       rule_step[rule_frame]     <= regs.wdata[RuleStepLsb+:RuleStepWidth];
     end
+  end
+
+  // ===========================================================================
+  // Conditioning coefficients
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      qmc_matrix <= MatrixReset;
+      qmc_offset <= '0;
+      fir_taps_i <= FirReset;
+      fir_taps_q <= FirReset;
+      iir_words  <= '0;
+    end else if (write_ok) begin
+      case (offset)
+        OffsetQmcI:   qmc_matrix[1:0] <= regs.wdata;
+        OffsetQmcQ:   qmc_matrix[3:2] <= regs.wdata;
+        OffsetOffset: qmc_offset <= regs.wdata;
+        default: begin
+          if (iir_access) begin
+            iir_words[iir_group][iir_term] <= regs.wdata[IirCoefWidth-1:0];
+          end
+          if (fir_i_access) begin
+            {fir_taps_i[{fir_word, 1'b1}], fir_taps_i[{fir_word, 1'b0}]} <= regs.wdata;
+          end
+          if (fir_q_access) begin
+            {fir_taps_q[{fir_word, 1'b1}], fir_taps_q[{fir_word, 1'b0}]} <= regs.wdata;
+          end
+        end
+      endcase
+    end
+  end
+
+  for (genvar section = 0; section < IirSections; section++) begin : g_iir
+    assign iir_a[section] = iir_words[2*section];
+    assign iir_b[section] = iir_words[2*section+1];
   end
 
   // ===========================================================================
@@ -276,12 +370,24 @@ module kq_ch_regs
       OffsetClipI: read_value[ClipWidth-1:0] = clip_i;
       OffsetClipQ: read_value[ClipWidth-1:0] = clip_q;
       OffsetPc: read_value[ProgAddrWidth-1:0] = pc;
+      OffsetQmcI: read_value = qmc_matrix[1:0];
+      OffsetQmcQ: read_value = qmc_matrix[3:2];
+      OffsetOffset: read_value = qmc_offset;
       default: begin
         if (rule_access) begin
           read_value[RuleEnableBit]              = rule_enable[rule_frame];
           read_value[RulePolarityBit]            = rule_polarity[rule_frame];
           read_value[RuleBitLsb+:ResultBitWidth] = rule_bit[rule_frame];
           read_value[RuleStepLsb+:RuleStepWidth] = rule_step[rule_frame];
+        end
+        if (iir_access) begin
+          read_value[IirCoefWidth-1:0] = iir_words[iir_group][iir_term];
+        end
+        if (fir_i_access) begin
+          read_value = {fir_taps_i[{fir_word, 1'b1}], fir_taps_i[{fir_word, 1'b0}]};
+        end
+        if (fir_q_access) begin
+          read_value = {fir_taps_q[{fir_word, 1'b1}], fir_taps_q[{fir_word, 1'b0}]};
         end
       end
     endcase

@@ -27,6 +27,10 @@ module kq_channel
 
   localparam int ClipCountWidth = $clog2(Lanes + 1);
   localparam int RuleStepWidth = 16;
+  localparam int CoefWidth = 16;
+  localparam int FirTaps = 16;
+  localparam int IirCoefWidth = 18;
+  localparam int IirSections = 2;
 
   kq_instr_if instr_bus ();
   kq_ctrl_if ctrl_bus ();
@@ -179,11 +183,26 @@ module kq_channel
       .out    (mixed)
   );
 
+  // conditioning coefficients
+  logic [            3:0][  CoefWidth-1:0]                   qmc_matrix;
+  logic [            1:0][SampleWidth-1:0]                   qmc_offset;
+  logic [    FirTaps-1:0][  CoefWidth-1:0]                   fir_taps_i;
+  logic [    FirTaps-1:0][  CoefWidth-1:0]                   fir_taps_q;
+  logic [IirSections-1:0][      Lanes-1:0][IirCoefWidth-1:0] iir_a;
+  logic [IirSections-1:0][      Lanes-1:0][IirCoefWidth-1:0] iir_b;
+
   kq_cond u_cond (
       .clk         (clk),
       .rst_n       (rst_n),
       .in          (mixed),
+      .dc_mode     (dc_mode),
       .skew        (skew),
+      .qmc_matrix  (qmc_matrix),
+      .qmc_offset  (qmc_offset),
+      .fir_taps_i  (fir_taps_i),
+      .fir_taps_q  (fir_taps_q),
+      .iir_a       (iir_a),
+      .iir_b       (iir_b),
       .dac_i       (dac_i_o),
       .dac_q       (dac_q_o),
       .clip_i_count(clip_i_count),
@@ -222,7 +241,13 @@ module kq_channel
       .rule_enable     (rule_enable),
       .rule_polarity   (rule_polarity),
       .rule_bit        (rule_bit),
-      .rule_step       (rule_step)
+      .rule_step       (rule_step),
+      .qmc_matrix      (qmc_matrix),
+      .qmc_offset      (qmc_offset),
+      .fir_taps_i      (fir_taps_i),
+      .fir_taps_q      (fir_taps_q),
+      .iir_a           (iir_a),
+      .iir_b           (iir_b)
   );
 
 endmodule

@@ -64,7 +64,7 @@ module kq_skew
   end
 
   // ===========================================================================
-  // Stage 17: ring read
+  // Stage 17: ring write and read address
   // ===========================================================================
 
   kq_ram_1r1w #(
@@ -81,7 +81,7 @@ module kq_skew
   );
 
   // A word cannot be read from the ring in the cycle it is written, so skews
-  // below one word take the incoming word from a bypass register instead.
+  // below one word take the stage 17 word from a bypass register instead.
   always_ff @(posedge clk) begin
     bypass_word <= {in_q, in_i};
   end
@@ -101,15 +101,15 @@ module kq_skew
     end
   end
 
+  // ===========================================================================
+  // Stage 18: read data, lane rotate
+  // ===========================================================================
+
   assign current_word = bypass_select ? bypass_word : ring_data;
 
   always_ff @(posedge clk) begin
     previous_word <= current_word;
   end
-
-  // ===========================================================================
-  // Lane rotate
-  // ===========================================================================
 
   assign {current_q, current_i}   = current_word;
   assign {previous_q, previous_i} = previous_word;

@@ -30,6 +30,8 @@ module kq_ch_regs_tb;
   localparam int MinValueErrors = 300;
   localparam int MinSaturated = 1000;
   localparam int MinRuleWrites = 5000;
+  localparam int MinCoefWrites = 20000;
+  localparam int CoefPercent = 50;
 
   // feedback rule of frame f at RegChRule + 4 f
   localparam logic [7:0] RegChRule = 8'h40;
@@ -54,51 +56,76 @@ module kq_ch_regs_tb;
       RegChRule + 8'h0c
   };
 
-  logic                                               clk;
-  logic                                               rst_n;
-  int                                                 cycle;
-  int                                                 errors;
+  // Coefficient words: IIR from 0x50, QMC_I, QMC_Q and OFFSET from 0x90, then
+  // FIR_I from 0xa0 and FIR_Q from 0xc0
+  localparam logic [7:0] RegChIir = 8'h50;
+  localparam logic [7:0] RegChQmcI = 8'h90;
+  localparam logic [7:0] RegChQmcQ = 8'h94;
+  localparam logic [7:0] RegChOffset = 8'h98;
+  localparam logic [7:0] RegChFirI = 8'ha0;
+  localparam logic [7:0] RegChFirQ = 8'hc0;
+  localparam int IirWords = 16;
+  localparam int FirWords = 8;
+  localparam logic [31:0] IirMask = 32'h0003_ffff;
+  localparam logic [31:0] Unity = 32'h0000_4000;
+
+  localparam int CoefWidth = 16;
+  localparam int FirTaps = 16;
+  localparam int IirCoefWidth = 18;
+  localparam int IirSections = 2;
+
+  logic                                                                 clk;
+  logic                                                                 rst_n;
+  int                                                                   cycle;
+  int                                                                   errors;
 
   // ===========================================================================
   // Devices under test
   // ===========================================================================
 
   // shared inputs
-  logic                                               valid;
-  logic                                               write;
-  logic      [  RegAddrWidth-1:0]                     addr;
-  logic      [  RegDataWidth-1:0]                     wdata;
-  logic                                               active_bank;
-  logic                                               armed;
-  logic                                               swap_ready;
-  ch_state_e                                          state;
-  err_code_e                                          halt_code;
-  logic      [ ProgAddrWidth-1:0]                     halt_addr;
-  logic      [ ProgAddrWidth-1:0]                     pc;
-  logic                                               busy;
-  logic                                               late_flag_set;
-  logic                                               invalid_flag_set;
-  logic      [ClipCountWidth-1:0]                     clip_i_count;
-  logic      [ClipCountWidth-1:0]                     clip_q_count;
+  logic                                                                 valid;
+  logic                                                                 write;
+  logic      [  RegAddrWidth-1:0]                                       addr;
+  logic      [  RegDataWidth-1:0]                                       wdata;
+  logic                                                                 active_bank;
+  logic                                                                 armed;
+  logic                                                                 swap_ready;
+  ch_state_e                                                            state;
+  err_code_e                                                            halt_code;
+  logic      [ ProgAddrWidth-1:0]                                       halt_addr;
+  logic      [ ProgAddrWidth-1:0]                                       pc;
+  logic                                                                 busy;
+  logic                                                                 late_flag_set;
+  logic                                                                 invalid_flag_set;
+  logic      [ClipCountWidth-1:0]                                       clip_i_count;
+  logic      [ClipCountWidth-1:0]                                       clip_q_count;
 
   // outputs per instance
-  logic                                               ack              [Duts];
-  logic                                               error            [Duts];
-  err_code_e                                          error_code       [Duts];
-  logic      [  RegDataWidth-1:0]                     rdata            [Duts];
-  logic                                               bank_write       [Duts];
-  logic                                               bank_value       [Duts];
-  logic                                               arm              [Duts];
-  logic                                               disarm           [Duts];
-  logic                                               stop             [Duts];
-  logic      [  TimeoutWidth-1:0]                     default_timeout  [Duts];
-  logic                                               dc_mode          [Duts];
-  logic      [     SlewWidth-1:0]                     slew             [Duts];
-  logic      [     SkewWidth-1:0]                     skew             [Duts];
-  logic      [     NumFrames-1:0]                     rule_enable      [Duts];
-  logic      [     NumFrames-1:0]                     rule_polarity    [Duts];
-  logic      [     NumFrames-1:0][ResultBitWidth-1:0] rule_bit         [Duts];
-  logic      [     NumFrames-1:0][ RuleStepWidth-1:0] rule_step        [Duts];
+  logic                                                                 ack              [Duts];
+  logic                                                                 error            [Duts];
+  err_code_e                                                            error_code       [Duts];
+  logic      [  RegDataWidth-1:0]                                       rdata            [Duts];
+  logic                                                                 bank_write       [Duts];
+  logic                                                                 bank_value       [Duts];
+  logic                                                                 arm              [Duts];
+  logic                                                                 disarm           [Duts];
+  logic                                                                 stop             [Duts];
+  logic      [  TimeoutWidth-1:0]                                       default_timeout  [Duts];
+  logic                                                                 dc_mode          [Duts];
+  logic      [     SlewWidth-1:0]                                       slew             [Duts];
+  logic      [     SkewWidth-1:0]                                       skew             [Duts];
+  logic      [     NumFrames-1:0]                                       rule_enable      [Duts];
+  logic      [     NumFrames-1:0]                                       rule_polarity    [Duts];
+  logic      [     NumFrames-1:0][ResultBitWidth-1:0]                   rule_bit         [Duts];
+  logic      [     NumFrames-1:0][ RuleStepWidth-1:0]                   rule_step        [Duts];
+
+  logic      [               3:0][     CoefWidth-1:0]                   qmc_matrix       [Duts];
+  logic      [               1:0][   SampleWidth-1:0]                   qmc_offset       [Duts];
+  logic      [       FirTaps-1:0][     CoefWidth-1:0]                   fir_taps_i       [Duts];
+  logic      [       FirTaps-1:0][     CoefWidth-1:0]                   fir_taps_q       [Duts];
+  logic      [   IirSections-1:0][         Lanes-1:0][IirCoefWidth-1:0] iir_a            [Duts];
+  logic      [   IirSections-1:0][         Lanes-1:0][IirCoefWidth-1:0] iir_b            [Duts];
 
   for (genvar dut = 0; dut < Duts; dut++) begin : g_dut
     kq_reg_if regs ();
@@ -143,7 +170,13 @@ module kq_ch_regs_tb;
         .rule_enable     (rule_enable[dut]),
         .rule_polarity   (rule_polarity[dut]),
         .rule_bit        (rule_bit[dut]),
-        .rule_step       (rule_step[dut])
+        .rule_step       (rule_step[dut]),
+        .qmc_matrix      (qmc_matrix[dut]),
+        .qmc_offset      (qmc_offset[dut]),
+        .fir_taps_i      (fir_taps_i[dut]),
+        .fir_taps_q      (fir_taps_q[dut]),
+        .iir_a           (iir_a[dut]),
+        .iir_b           (iir_b[dut])
     );
   end
 
@@ -161,6 +194,7 @@ module kq_ch_regs_tb;
     logic [31:0]             clip_i[Duts];
     logic [31:0]             clip_q[Duts];
     logic [31:0]             rule[NumFrames];
+    logic [31:0]             coef[64];
   } model_t;
 
   typedef struct {
@@ -174,15 +208,17 @@ module kq_ch_regs_tb;
     logic        bank_write;
   } response_t;
 
-  model_t    model;
-  response_t expected;
-  int        bank_due;
-  logic      bank_next;
-  int        quiet_until;
-  int        locked_count;
-  int        value_count;
-  int        saturated_count;
-  int        rule_count;
+  model_t          model;
+  response_t       expected;
+  int              bank_due;
+  logic            bank_next;
+  int              quiet_until;
+  int              locked_count;
+  int              value_count;
+  int              saturated_count;
+  int              rule_count;
+  int              coef_count;
+  logic      [7:0] coef_offsets    [$];
 
   function automatic model_t reset_model();
     model_t value;
@@ -197,6 +233,11 @@ module kq_ch_regs_tb;
       value.clip_q[dut] = '0;
     end
     value.rule = '{default: '0};
+    value.coef = '{default: '0};
+    value.coef[RegChQmcI[7:2]] = Unity;
+    value.coef[RegChQmcQ[7:2]] = Unity << 16;
+    value.coef[RegChFirI[7:2]] = Unity;
+    value.coef[RegChFirQ[7:2]] = Unity;
     return value;
   endfunction
 
@@ -223,13 +264,22 @@ module kq_ch_regs_tb;
       RegChClipI: value = clip_i;
       RegChClipQ: value = clip_q;
       RegChPc: value = {22'd0, pc};
-      default: value = is_rule(offset) ? model.rule[offset[3:2]] : '0;
+      default:
+      value = is_rule(offset) ? model.rule[offset[3:2]] :
+          is_coef(offset) ? model.coef[offset[7:2]] : '0;
     endcase
     return value;
   endfunction
 
   function automatic bit is_rule(logic [7:0] offset);
     return offset >= RegChRule && offset < RegChRule + 8'(4 * NumFrames);
+  endfunction
+
+  function automatic bit is_coef(logic [7:0] offset);
+    foreach (coef_offsets[index]) begin
+      if (offset == coef_offsets[index]) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // Expected response and state after the request of the current cycle
@@ -246,7 +296,7 @@ module kq_ch_regs_tb;
     for (int index = 0; index < NumOffsets; index++) begin
       known |= (offset == Offsets[index]);
     end
-    known = known && valid;
+    known = (known || is_coef(offset)) && valid;
     locked = write && ((offset == RegChCtrl && (busy || (armed && wdata[1] != active_bank))) ||
                        ((offset == RegChSkew || offset == RegChSlew) && busy));
     bad_value = write && offset == RegChTimeout && wdata == '0;
@@ -287,6 +337,10 @@ module kq_ch_regs_tb;
           if (is_rule(offset)) begin
             next.rule[offset[3:2]] = wdata & RuleMask;
             rule_count++;
+          end
+          if (is_coef(offset)) begin
+            next.coef[offset[7:2]] = (offset < RegChQmcI) ? wdata & IirMask : wdata;
+            coef_count++;
           end
         end
       endcase
@@ -349,12 +403,51 @@ module kq_ch_regs_tb;
                  model.skew, model.slew, model.timeout);
         errors++;
       end
+      check_coefficients(dut);
       for (int f = 0; f < NumFrames; f++) begin
         if ({rule_step[dut][f], 9'd0, rule_bit[dut][f], rule_polarity[dut][f],
              rule_enable[dut][f]} !== model.rule[f]) begin
           $display("FAIL cycle %0d dut %0d: frame %0d rule %b %b %0d %h, expected %h", cycle, dut,
                    f, rule_enable[dut][f], rule_polarity[dut][f], rule_bit[dut][f],
                    rule_step[dut][f], model.rule[f]);
+          errors++;
+        end
+      end
+    end
+  endtask
+
+  // Register words as the block presents them on its coefficient ports
+  task automatic check_coefficients(int dut);
+    logic [ 5:0] word;
+    logic [31:0] pair;
+    if ({qmc_matrix[dut], qmc_offset[dut]} !==
+        {model.coef[RegChQmcQ[7:2]], model.coef[RegChQmcI[7:2]], model.coef[RegChOffset[7:2]]}) begin
+      $display("FAIL cycle %0d dut %0d: matrix %h offsets %h", cycle, dut, qmc_matrix[dut],
+               qmc_offset[dut]);
+      errors++;
+    end
+    for (int j = 0; j < FirWords; j++) begin
+      pair = {fir_taps_i[dut][2*j+1], fir_taps_i[dut][2*j]};
+      if (pair !== model.coef[RegChFirI[7:2]+6'(j)]) begin
+        $display("FAIL cycle %0d dut %0d: FIR_I_%0d %h, expected %h", cycle, dut, j, pair,
+                 model.coef[RegChFirI[7:2]+6'(j)]);
+        errors++;
+      end
+      pair = {fir_taps_q[dut][2*j+1], fir_taps_q[dut][2*j]};
+      if (pair !== model.coef[RegChFirQ[7:2]+6'(j)]) begin
+        $display("FAIL cycle %0d dut %0d: FIR_Q_%0d %h, expected %h", cycle, dut, j, pair,
+                 model.coef[RegChFirQ[7:2]+6'(j)]);
+        errors++;
+      end
+    end
+    for (int k = 0; k < IirSections; k++) begin
+      for (int p = 0; p < Lanes; p++) begin
+        word = RegChIir[7:2] + 6'(8 * k + p);
+        if (32'(iir_a[dut][k][p]) !== model.coef[word] ||
+            32'(iir_b[dut][k][p]) !== model.coef[word+4]) begin
+          $display("FAIL cycle %0d dut %0d: IIR section %0d term %0d %h %h, expected %h %h", cycle,
+                   dut, k + 1, p, iir_a[dut][k][p], iir_b[dut][k][p], model.coef[word],
+                   model.coef[word+4]);
           errors++;
         end
       end
@@ -371,6 +464,8 @@ module kq_ch_regs_tb;
     end
     if ($urandom_range(99) < UnknownPercent) begin
       offset = 8'(4 * $urandom_range(10, 63));
+    end else if ($urandom_range(99) < CoefPercent) begin
+      offset = coef_offsets[$urandom_range(coef_offsets.size()-1)];
     end else begin
       offset = Offsets[$urandom_range(NumOffsets-1)];
     end
@@ -414,13 +509,22 @@ module kq_ch_regs_tb;
     value_count     = 0;
     saturated_count = 0;
     rule_count      = 0;
-    bank_due        = -1;
-    bank_next       = 1'b0;
-    quiet_until     = 0;
-    busy            = 1'b0;
-    armed           = 1'b0;
-    active_bank     = 1'b0;
-    valid           = 1'b0;
+    coef_count      = 0;
+    for (int word = 0; word < IirWords; word++) coef_offsets.push_back(RegChIir + 8'(4 * word));
+    coef_offsets.push_back(RegChQmcI);
+    coef_offsets.push_back(RegChQmcQ);
+    coef_offsets.push_back(RegChOffset);
+    for (int word = 0; word < FirWords; word++) begin
+      coef_offsets.push_back(RegChFirI + 8'(4 * word));
+      coef_offsets.push_back(RegChFirQ + 8'(4 * word));
+    end
+    bank_due    = -1;
+    bank_next   = 1'b0;
+    quiet_until = 0;
+    busy        = 1'b0;
+    armed       = 1'b0;
+    active_bank = 1'b0;
+    valid       = 1'b0;
 
     while (cycle < Cycles) begin
       @(negedge clk);
@@ -441,16 +545,18 @@ module kq_ch_regs_tb;
     end
 
     if (locked_count < MinLocked || value_count < MinValueErrors ||
-        saturated_count < MinSaturated || rule_count < MinRuleWrites) begin
+        saturated_count < MinSaturated || rule_count < MinRuleWrites ||
+        coef_count < MinCoefWrites) begin
       $display(
-          "FAIL kq_ch_regs_tb: coverage %0d locked, %0d zero timeouts, %0d saturated, %0d rules",
-          locked_count, value_count, saturated_count, rule_count);
+          "FAIL kq_ch_regs_tb: coverage %0d locked, %0d zero timeouts, %0d saturated, %0d rules, %0d coefficients",
+          locked_count, value_count, saturated_count, rule_count, coef_count);
       errors++;
     end
 
     if (errors == 0) begin
-      $display("PASS kq_ch_regs_tb (%0d cycles, %0d locked, %0d zero timeouts, %0d saturated)",
-               cycle, locked_count, value_count, saturated_count);
+      $display(
+          "PASS kq_ch_regs_tb (%0d cycles, %0d locked, %0d zero timeouts, %0d saturated, %0d coefficient writes)",
+          cycle, locked_count, value_count, saturated_count, coef_count);
       $finish;
     end else begin
       $display("FAIL kq_ch_regs_tb: %0d errors", errors);

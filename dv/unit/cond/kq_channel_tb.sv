@@ -4,6 +4,7 @@
 
 module kq_channel_tb;
   import kq_pkg::*;
+  import kq_cond_ref_pkg::*;
 
   localparam int ChannelIndex = 2;
   localparam int ResetCycles = 4;
@@ -13,8 +14,11 @@ module kq_channel_tb;
   // Cycles from the prime pulse to go, as the time base sends them
   localparam int PrimeToGo = LStart - LReg - 1;
 
-  localparam int Skews = 5;
-  localparam int SkewValue[Skews] = '{0, 5, 3, 4, 255};
+  // Identity runs first, then a matrix and FIR run, a DC run with the IIR and
+  // a run whose gain and offset clip the first pulse
+  localparam int IdentityRuns = 5;
+  localparam int Runs = IdentityRuns + 3;
+  localparam int SkewValue[Runs] = '{0, 5, 3, 4, 255, 6, 2, 9};
 
   // Program: amplitude steps on a flat envelope at zero frequency, so every
   // lane of a cycle carries one known value.
@@ -26,6 +30,7 @@ module kq_channel_tb;
   localparam int WaitDuration = 5;
   localparam int OffDuration = 7;
   localparam int EndDuration = LSwap;
+  localparam int ActiveCycles = FirstDuration + SecondDuration + WaitDuration + OffDuration;
 
   // rnd(A * 131071, 17) for the cosine of phase 0
   localparam logic [SampleWidth-1:0] FirstLevel = 16'd16384;
@@ -37,6 +42,7 @@ module kq_channel_tb;
   logic rst_n;
   int   cycle;
   int   errors;
+  int   clips_total;
 
   kq_reg_if regs ();
   kq_mem_if prog_mem ();
@@ -255,35 +261,95 @@ module kq_channel_tb;
   endtask
 
   // ===========================================================================
+  // Reference
+  // ===========================================================================
+
+  // DAC words of the active cycles of a run, counted from the first start.
+  // The samples of every other cycle are masked.
+  logic [SampleWidth-1:0] expect_i[ActiveCycles][Lanes];
+  logic [SampleWidth-1:0] expect_q[ActiveCycles][Lanes];
+  int clips_i;
+  int clips_q;
+
+  task automatic model_run(coef_t coef);
+    longint     x1_i    [ActiveCycles] [Lanes];
+    longint     x1_q    [ActiveCycles] [Lanes];
+    longint     window_i[     FirTaps];
+    longint     window_q[     FirTaps];
+    longint     x2_i    [       Lanes];
+    longint     x2_q    [       Lanes];
+    longint     x3_i    [       Lanes];
+    iir_state_t state;
+
+    for (int word = 0; word < ActiveCycles; word++) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        qmc(coef, longint'($signed(level(word))), 0, x1_i[word][lane], x1_q[word][lane]);
+      end
+    end
+
+    clips_i      = 0;
+    clips_q      = 0;
+    state.value  = '{default: 0};
+    state.clamps = 0;
+    for (int word = 0; word < ActiveCycles; word++) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        for (int k = 0; k < FirTaps; k++) begin
+          int sample;
+          sample      = Lanes * word + lane - k;
+          window_i[k] = (sample < 0) ? 0 : x1_i[sample/Lanes][sample%Lanes];
+          window_q[k] = (sample < 0) ? 0 : x1_q[sample/Lanes][sample%Lanes];
+        end
+        x2_i[lane] = clamp(fir(coef.fir_i, window_i), X2Width);
+        x2_q[lane] = clamp(fir(coef.fir_q, window_q), X2Width);
+      end
+      if (coef.dc_mode) begin
+        state = iir(coef, x2_i, state, x3_i);
+      end else begin
+        x3_i = x2_i;
+      end
+      for (int lane = 0; lane < Lanes; lane++) begin
+        expect_i[word][lane] = SampleWidth'(clamp(x3_i[lane], SampleWidth));
+        expect_q[word][lane] = SampleWidth'(clamp(x2_q[lane], SampleWidth));
+        clips_i += int'(!fits(x3_i[lane], SampleWidth));
+        clips_q += int'(!fits(x2_q[lane], SampleWidth));
+      end
+    end
+  endtask
+
+  // ===========================================================================
   // DAC check
   // ===========================================================================
 
   // Sample k of cycle t leaves at output sample 4 (t + L_OUT) + k + skew.
   int first_start;
   int skew;
-  int nonzero_samples;
+  int active_samples;
 
   initial begin
-    first_start     = -RunCycleLimit;
-    skew            = 0;
-    nonzero_samples = 0;
+    first_start    = -RunCycleLimit;
+    skew           = 0;
+    active_samples = 0;
     forever begin
       @(negedge clk);
       if (rst_n) begin
         for (int lane = 0; lane < Lanes; lane++) begin
           int sample;
-          int source_cycle;
-          logic [SampleWidth-1:0] expect_i;
-          sample       = Lanes * (cycle - LOut) + lane - skew;
-          source_cycle = (sample >= 0) ? sample / Lanes : -1;
-          expect_i     = level(source_cycle - first_start);
-          if (dac_i[lane] !== expect_i || dac_q[lane] !== '0) begin
-            $display("FAIL cycle %0d lane %0d skew %0d: DAC %h %h, expected %h 0000", cycle, lane,
-                     skew, dac_i[lane], dac_q[lane], expect_i);
-            errors++;
+          int word;
+          logic [SampleWidth-1:0] want_i;
+          logic [SampleWidth-1:0] want_q;
+          sample = Lanes * (cycle - LOut) + lane - skew;
+          word   = (sample >= 0) ? sample / Lanes - first_start : -1;
+          want_i = '0;
+          want_q = '0;
+          if (word >= 0 && word < ActiveCycles) begin
+            want_i = expect_i[word][sample%Lanes];
+            want_q = expect_q[word][sample%Lanes];
+            active_samples++;
           end
-          if (expect_i != '0) begin
-            nonzero_samples++;
+          if (dac_i[lane] !== want_i || dac_q[lane] !== want_q) begin
+            $display("FAIL cycle %0d lane %0d skew %0d: DAC %h %h, expected %h %h", cycle, lane,
+                     skew, dac_i[lane], dac_q[lane], want_i, want_q);
+            errors++;
           end
         end
       end
@@ -291,14 +357,88 @@ module kq_channel_tb;
   end
 
   // ===========================================================================
+  // Coefficient sets
+  // ===========================================================================
+
+  function automatic coef_t random_fir(coef_t coef);
+    for (int k = 0; k < FirTaps; k++) begin
+      coef.fir_i[k] = signed_field(longint'($urandom), 11);
+      coef.fir_q[k] = signed_field(longint'($urandom), 11);
+    end
+    coef.fir_i[0] += Unity;
+    coef.fir_q[0] += Unity;
+    return coef;
+  endfunction
+
+  function automatic coef_t run_coef(int index);
+    coef_t coef;
+    real a[IirSections];
+    real g[IirSections];
+    coef = identity(1'b0);
+    case (index - IdentityRuns)
+      0: begin
+        coef = random_fir(coef);
+        coef.matrix = '{
+            Unity + signed_field(longint'($urandom), 12),
+            signed_field(longint'($urandom), 12),
+            longint'($urandom_range(8192)),
+            Unity
+        };
+        coef.offset = '{signed_field(longint'($urandom), 10), signed_field(longint'($urandom), 10)};
+      end
+      1: begin
+        coef = random_fir(identity(1'b1));
+        coef.offset = '{signed_field(longint'($urandom), 10), signed_field(longint'($urandom), 10)};
+        a = '{0.999, 0.95};
+        g = '{0.01 * real'($urandom_range(100)) / 100.0, -0.05};
+        coef = poles(coef, a, g);
+      end
+      2: begin
+        coef.matrix = '{32767, 0, 0, 32767};
+        coef.offset = '{longint'($urandom_range(2000, 500)), 0};
+      end
+      default: ;
+    endcase
+    return coef;
+  endfunction
+
+  task automatic write_register(logic [7:0] offset, logic [31:0] value);
+    logic [31:0] rdata;
+    register_access(1'b1, offset, value, rdata);
+    if (rdata != '0) begin
+      $display("FAIL cycle %0d: write to %h returned read data %h", cycle, offset, rdata);
+      errors++;
+    end
+  endtask
+
+  task automatic write_coef(coef_t coef);
+    write_register(RegChCtrl, {31'd0, coef.dc_mode});
+    write_register(8'h90, {16'(coef.matrix[1]), 16'(coef.matrix[0])});
+    write_register(8'h94, {16'(coef.matrix[3]), 16'(coef.matrix[2])});
+    write_register(8'h98, {16'(coef.offset[1]), 16'(coef.offset[0])});
+    for (int j = 0; j < FirTaps / 2; j++) begin
+      write_register(8'ha0 + 8'(4 * j), {16'(coef.fir_i[2*j+1]), 16'(coef.fir_i[2*j])});
+      write_register(8'hc0 + 8'(4 * j), {16'(coef.fir_q[2*j+1]), 16'(coef.fir_q[2*j])});
+    end
+    for (int k = 0; k < IirSections; k++) begin
+      for (int p = 0; p < Lanes; p++) begin
+        write_register(8'h50 + 8'(32 * k + 4 * p), 32'(18'(coef.iir_a[k][p])));
+        write_register(8'h60 + 8'(32 * k + 4 * p), 32'(18'(coef.iir_b[k][p])));
+      end
+    end
+  endtask
+
+  // ===========================================================================
   // Runs
   // ===========================================================================
 
-  task automatic run(int skew_value);
+  task automatic run(int skew_value, coef_t coef);
     logic [31:0] rdata;
     int prime_cycle;
     int end_start;
 
+    write_coef(coef);
+    model_run(coef);
     register_access(1'b1, RegChSkew, 32'(skew_value), rdata);
     skew = skew_value;
 
@@ -335,16 +475,25 @@ module kq_channel_tb;
       errors++;
     end
     register_access(1'b0, RegChClipI, '0, rdata);
-    if (rdata != '0) begin
-      $display("FAIL skew %0d: CLIP_I %0d", skew_value, rdata);
+    if (rdata != 32'(clips_i)) begin
+      $display("FAIL skew %0d: CLIP_I %0d, expected %0d", skew_value, rdata, clips_i);
       errors++;
     end
+    register_access(1'b0, RegChClipQ, '0, rdata);
+    if (rdata != 32'(clips_q)) begin
+      $display("FAIL skew %0d: CLIP_Q %0d, expected %0d", skew_value, rdata, clips_q);
+      errors++;
+    end
+    clips_total += clips_i + clips_q;
+    register_access(1'b1, RegChClipI, '0, rdata);
+    register_access(1'b1, RegChClipQ, '0, rdata);
     repeat (LOut) @(negedge clk);
   endtask
 
   initial begin
-    cycle  = 0;
-    errors = 0;
+    cycle       = 0;
+    errors      = 0;
+    clips_total = 0;
     idle_buses();
 
     repeat (ResetCycles) @(negedge clk);
@@ -353,17 +502,19 @@ module kq_channel_tb;
     write_line(0, program_line());
     write_line(1, end_line());
 
-    for (int index = 0; index < Skews; index++) begin
-      run(SkewValue[index]);
+    for (int index = 0; index < Runs; index++) begin
+      run(SkewValue[index], run_coef(index));
     end
 
-    if (nonzero_samples != Skews * Lanes * (FirstDuration + SecondDuration + WaitDuration)) begin
-      $display("FAIL kq_channel_tb: %0d pulse samples seen", nonzero_samples);
+    if (active_samples != Runs * Lanes * ActiveCycles || clips_total == 0) begin
+      $display("FAIL kq_channel_tb: %0d active samples checked, %0d clipped", active_samples,
+               clips_total);
       errors++;
     end
 
     if (errors == 0) begin
-      $display("PASS kq_channel_tb (%0d cycles, %0d runs)", cycle, Skews);
+      $display("PASS kq_channel_tb (%0d cycles, %0d runs, %0d samples clipped)", cycle, Runs,
+               clips_total);
       $finish;
     end else begin
       $display("FAIL kq_channel_tb: %0d errors", errors);

@@ -1,0 +1,147 @@
+// =============================================================================
+// kq_iir.sv : two-section bias-tee IIR in look-ahead form
+// =============================================================================
+
+module kq_iir
+  import kq_pkg::*;
+#(
+    localparam int InWidth     = 20,
+    localparam int CoefWidth   = 18,
+    localparam int StateWidth  = 24,
+    localparam int NumSections = 2
+) (
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        dc_mode,
+    input  logic                                        zero,
+    input  logic        [    Lanes-1:0][   InWidth-1:0] x_i,
+    input  logic signed [CoefWidth-1:0]                 coef_a   [NumSections][Lanes],
+    input  logic signed [CoefWidth-1:0]                 coef_b   [NumSections][Lanes],
+    output logic        [    Lanes-1:0][   InWidth-1:0] x_delayed,
+    output logic        [    Lanes-1:0][StateWidth-1:0] section_1,
+    output logic        [    Lanes-1:0][StateWidth-1:0] section_2
+);
+
+  // ===========================================================================
+  // Widths
+  // ===========================================================================
+
+  localparam int CoefShift = CoefWidth - 1;
+  localparam int ProductWidth = CoefWidth + InWidth;
+  localparam int TermWidth = ProductWidth - CoefShift + 1;
+  localparam int WideWidth = CoefWidth + StateWidth + 1;
+  localparam int TotalWidth = WideWidth - CoefShift;
+
+  localparam logic signed [WideWidth-1:0] LoopHalf = WideWidth'(1) <<< (CoefShift - 1);
+  localparam logic signed [StateWidth-1:0] StateMax = {1'b0, {(StateWidth - 1) {1'b1}}};
+  localparam logic signed [StateWidth-1:0] StateMin = {1'b1, {(StateWidth - 1) {1'b0}}};
+
+  logic                                      clear_q;
+  logic        [     Lanes-1:0][InWidth-1:0] x_q;
+  logic signed [ CoefWidth-1:0]              coef_a_q     [NumSections] [Lanes];
+  logic signed [StateWidth-1:0]              state        [NumSections];
+  logic signed [StateWidth-1:0]              section_value[NumSections] [Lanes];
+  logic signed [TotalWidth-1:0]              loop_total   [NumSections] [Lanes];
+
+  // ===========================================================================
+  // Arithmetic helpers
+  // ===========================================================================
+
+  // Keep product bits 37:16 only. Bit 16 carries the rounding of the term, and
+  // the bits below it cannot change the rounded value.
+  function automatic logic signed [TermWidth-1:0] feed_term(input logic signed [CoefWidth-1:0] coef,
+                                                            input logic [InWidth-1:0] sample);
+    logic signed [ProductWidth-1:0] product;
+    product = ProductWidth'(coef) * ProductWidth'($signed(sample));
+    return TermWidth'(product >>> (CoefShift - 1));
+  endfunction
+
+  function automatic logic signed [StateWidth-1:0] saturate(
+      input logic signed [TotalWidth-1:0] value);
+    logic sign;
+    logic fits;
+    sign = value[TotalWidth-1];
+    fits = (value[TotalWidth-1:StateWidth-1] == {(TotalWidth - StateWidth + 1) {sign}});
+    if (fits) begin
+      return value[StateWidth-1:0];
+    end
+    return sign ? StateMin : StateMax;
+  endfunction
+
+  // ===========================================================================
+  // Stage 15: sample, mask and coefficient registers
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_q <= 1'b1;
+    end else begin
+      clear_q <= zero || !dc_mode;
+    end
+  end
+
+  // A is registered with the samples, so both coefficient sets of a sample are
+  // the values present in the cycle that sample enters.
+  always_ff @(posedge clk) begin
+    x_q      <= x_i;
+    coef_a_q <= coef_a;
+  end
+
+  // ===========================================================================
+  // Sections
+  // ===========================================================================
+
+  for (genvar k = 0; k < NumSections; k++) begin : g_section
+    assign state[k] = section_value[k][Lanes-1];
+
+    for (genvar p = 0; p < Lanes; p++) begin : g_lane
+      logic signed [ TermWidth-1:0] term_q  [p+1];
+      logic signed [ WideWidth-1:0] wide;
+      logic signed [StateWidth-1:0] value_q;
+
+      // Stage 15: feed-forward products B[p-i] x_i
+      always_ff @(posedge clk) begin
+        for (int i = 0; i <= p; i++) begin
+          term_q[i] <= feed_term(coef_b[k][p-i], x_i[i]);
+        end
+      end
+
+      // The state loop holds one multiply and one add chain in a single cycle,
+      // the only such path in the block. Every other operand of the sum comes
+      // from a flop, so the adds can merge into the multiplier's reduction tree.
+      always_comb begin
+        wide = WideWidth'(coef_a_q[k][p]) * WideWidth'(state[k]) + LoopHalf;
+        for (int i = 0; i <= p; i++) begin
+          wide = wide + ((WideWidth'(term_q[i] >>> 1) + WideWidth'(term_q[i][0])) <<< CoefShift);
+        end
+      end
+
+      assign loop_total[k][p] = wide[WideWidth-1:CoefShift];
+
+      // Stage 16: state and section outputs
+      always_ff @(posedge clk) begin
+        if (!rst_n || clear_q) begin
+          value_q <= '0;
+        end else begin
+          value_q <= saturate(loop_total[k][p]);
+        end
+      end
+
+      assign section_value[k][p] = value_q;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    x_delayed <= x_q;
+  end
+
+  for (genvar p = 0; p < Lanes; p++) begin : g_out
+    assign section_1[p] = section_value[0][p];
+    assign section_2[p] = section_value[1][p];
+  end
+
+endmodule
