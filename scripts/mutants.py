@@ -136,7 +136,7 @@ def masked_lines(path):
         yield number, raw, "".join(code)
 
 
-def candidate_lines(path):
+def candidate_lines(path, kind=None):
     """Yield (number, raw, code) of the lines that may be mutated."""
     for number, raw, code in masked_lines(path):
         stripped = code.strip()
@@ -144,7 +144,7 @@ def candidate_lines(path):
             continue
         if SKIP_START.match(stripped) or SKIP_END.match(stripped):
             continue
-        if mutations(code):
+        if [fault for fault in mutations(code) if kind in (None, fault[3])]:
             yield number, raw, code
 
 
@@ -205,7 +205,7 @@ def draw(args):
         if relative.startswith("..") or relative.split(os.sep)[0] not in COPIED:
             print(f"ERROR {path} is not under {', '.join(COPIED)}")
             return 1
-        for number, raw, code in candidate_lines(relative):
+        for number, raw, code in candidate_lines(relative, args.kind):
             if (relative, str(number)) not in taken:
                 candidates[f"{relative}:{number}"] = (raw, code)
 
@@ -228,7 +228,8 @@ def draw(args):
         path, number = entry.rsplit(":", 1)
         raw, code = candidates[entry]
         chooser = random.Random(f"{args.seed}:{entry}")
-        start, end, replacement, kind = chooser.choice(mutations(code))
+        faults = [fault for fault in mutations(code) if args.kind in (None, fault[3])]
+        start, end, replacement, kind = chooser.choice(faults)
         span_start, span_end = unique_span(raw, start, end)
         old = raw[span_start:span_end]
         new = raw[span_start:start] + replacement + raw[end:span_end]
@@ -378,6 +379,8 @@ def main():
     draw_parser.add_argument("--files", nargs="+", required=True)
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--seed", required=True)
+    draw_parser.add_argument("--kind", choices=["control", "datapath"],
+                             help="draw only lines and faults of this kind")
 
     run_parser = commands.add_parser("run", help="run every active row")
     run_parser.add_argument("ids", nargs="*", help="rows to run (default: all)")
