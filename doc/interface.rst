@@ -5,8 +5,10 @@ Kembs-QCU Interface
 1 Ports
 =======
 
-``kq_top`` has flat ports only. Every output is driven from a flop. The
-clock, reset, converter and trigger ports are listed below.
+``kq_top`` has flat ports only. Every output is driven from a flop, except
+``s_axil_arready``, which also drops in a cycle in which a write is waiting so
+that the write goes first. The clock, reset, converter and trigger ports are
+listed below.
 
 ==================  =====  ====================  ===========================================
 Port                Dir    Width                 Description
@@ -118,9 +120,8 @@ not logged. RRESP is given per beat, and a refused read beat returns zero.
 1.3 AXI4 master
 ---------------
 
-The capture port is a write-only AXI4 master with the signals below. The
-capture engine is not built in this release, so AWVALID and WVALID stay low and
-BREADY is high.
+The capture port is a write-only AXI4 master with the signals below. AWCACHE
+is 0011 and AWPROT is 000. BREADY is high outside reset.
 
 ==================  =====  ======  ==============================================
 Port                Dir    Width   Description
@@ -172,8 +173,7 @@ Bits     Field     Description
 35:32    stretch   stretch minus one (0 selects 1, 15 selects 16)
 =======  ========  ==============================================================
 
-All other descriptor bits read as zero. The weight memories are not built in
-this release and their addresses complete with DECERR.
+All other descriptor bits read as zero.
 
 3 Registers
 ===========
@@ -265,9 +265,9 @@ Bit    Cause               Set when
 0      log                 the log holds a record (follows the log, not W1C)
 1      halted              a channel enters HALTED
 2      done                a channel enters DONE
-3      capture threshold   not built in this release
-4      capture overflow    not built in this release
-5      capture error       not built in this release
+3      capture threshold   the ring holds at least THRESHOLD bytes (follows)
+4      capture overflow    a capture record was dropped
+5      capture error       capture stopped on a write error
 =====  ==================  ======================================================
 
 3.5 Envelope (0x0400)
@@ -299,6 +299,26 @@ Offset   Name        Access  Reset         Description
 0x24     PC          RO      0             9:0 address of the current instruction
 =======  ==========  ======  ============  ====================================================
 
+The feedback rules and the conditioning coefficients follow in the same
+window. They can be written at any time and are listed below. Coefficients
+are signed, and two 16-bit values share a register with the first in bits
+15:0.
+
+=============  ==========  ======  ============  ====================================================
+Offset         Name        Access  Reset         Description
+=============  ==========  ======  ============  ====================================================
+0x40 + 4 f     RULE_f      RW      0             0 enable, 1 polarity, 6:2 bit, 31:16 phase step
+0x50 + 4 p     IIR_A1_p    RW      0             17:0 coefficient A_1[p], Q1.17
+0x60 + 4 m     IIR_B1_m    RW      0             17:0 coefficient B_1[m], Q1.17
+0x70 + 4 p     IIR_A2_p    RW      0             17:0 coefficient A_2[p], Q1.17
+0x80 + 4 m     IIR_B2_m    RW      0             17:0 coefficient B_2[m], Q1.17
+0x90           QMC_I       RW      0x00004000    m11, m12, Q2.14
+0x94           QMC_Q       RW      0x40000000    m21, m22, Q2.14
+0x98           OFFSET      RW      0             oI, oQ
+0xa0 + 4 j     FIR_I_j     RW      j=0: 0x4000   hI[2j], hI[2j+1], Q2.14
+0xc0 + 4 j     FIR_Q_j     RW      j=0: 0x4000   hQ[2j], hQ[2j+1], Q2.14
+=============  ==========  ======  ============  ====================================================
+
 CTRL is locked while the channel is busy, and its bank select also while a
 swap is armed. SKEW and SLEW are locked while the channel is busy. A write of
 zero to TIMEOUT completes with SLVERR and is logged (``REG_VALUE``). A CMD write
@@ -314,6 +334,104 @@ Bits     Field         Description
 15:8     halt_code     code of the last halt, 0 if none since START
 25:16    halt_addr     address of the halting instruction
 =======  ============  ============================================================
+
+3.7 Readout inputs (0x2000 + 0x100 i)
+--------------------------------------
+
+Each readout input *i* (0 or 1) has the registers below. Every setting is
+locked while the input is busy (specification section 7.1).
+
+=============  ============  ======  ======  ======================================================
+Offset         Name          Access  Reset   Description
+=============  ============  ======  ======  ======================================================
+0x00           MODE          RW      0       0 mode (0 reflectometry, 1 charge sensing), 1 update
+0x04           RO_DELAY      RW      4       15:0 window delay, below MIN_RO_DELAY refused
+0x08           NCO_FREQ      RW      0       readout NCO increment per sample
+0x0c           STATUS        RO      0       0 busy, 1 host-update mode, 2 in reset
+0x10           CMD           WO      0       0 readout reset
+0x40 + 0x20 s  ROTATION_s    RW      0x7fff  15:0 cosine c, 31:16 sine s, signed Q1.15
+0x44 + 0x20 s  THRESHOLD_s   RW      0       signed threshold T
+0x48 + 0x20 s  SHIFT_s       RW      0       4:0 input shift h (0 to 16), 12:8 output shift g
+0x4c + 0x20 s  WEIGHT_s      RW      0       11:0 weight base
+0x50 + 0x20 s  CHARGE_s      RW      0       3:0 filter length k (0 to 8), 8 polarity, 31:16 dwell
+=============  ============  ======  ======  ======================================================
+
+A write that sets MODE bit 1 while the input is busy completes with SLVERR
+(``REG_LOCKED``). Values of *h* above 16 and *k* above 8 are refused
+(``REG_VALUE``).
+
+3.8 Measurement (0x3000)
+------------------------
+
+The measurement unit holds the outcome register and the default values. The
+views show the register as delivered to the channels.
+
+=======  ==========  ======  ======  ==================================================
+Offset   Name        Access  Reset   Description
+=======  ==========  ======  ======  ==================================================
+0x00     DEFAULT     RW      0       default value per result bit
+0x04     VALID       RO      0       valid flags
+0x08     VALUE       RO      0       values
+0x0c     INVALID     RO      0       invalid flags
+0x10     PENDING     RO      0       pending flags
+0x14     STALE       WC      0       stale results dropped, saturating
+0x18     REJECTED    WC      0       RDOs rejected, saturating
+=======  ==========  ======  ======  ==================================================
+
+The feedback rules sit in the channel windows (section 3.6).
+
+3.9 Statistics (0x3100)
+-----------------------
+
+The statistics count every delivered result per bit and the joint outcomes of
+eight pair correlators. A write to SELECT takes a snapshot of the counters of
+one bit, which the following registers read, so a multi-word value is always
+consistent. Every counter saturates.
+
+=============  ============  ======  ======  ======================================================
+Offset         Name          Access  Reset   Description
+=============  ============  ======  ======  ======================================================
+0x00           CLEAR         WO      0       0 clears every counter and sum
+0x04           SELECT        RW      0       4:0 bit whose counters the snapshot holds
+0x08           SHOTS         RO      0       results delivered for the bit
+0x0c           ONES          RO      0       results delivered valid with value 1
+0x10           INVALIDS      RO      0       results delivered invalid
+0x14           SUM_I_LO      RO      0       sum of sum_i over valid shots, bits 31:0
+0x18           SUM_I_HI      RO      0       bits 63:32
+0x1c           SUM_Q_LO      RO      0       sum of sum_q over valid shots, bits 31:0
+0x20           SUM_Q_HI      RO      0       bits 63:32
+0x40 + 4 c     PAIR_c        RW      0       4:0 bit a, 12:8 bit b, 16 enable
+0x80 + 16 c    JOINT_c_ab    WC      0       count of (a, b) = (0, 0), then (0, 1), (1, 0), (1, 1) at +4, +8, +12
+=============  ============  ======  ======  ======================================================
+
+A correlator keeps a fresh flag per side, set on every delivery of that bit,
+valid or invalid. When both sides are fresh and neither is pending, both flags
+clear, and the joint count of the two values is incremented only if both
+results are valid.
+
+3.10 Capture (0x4000)
+---------------------
+
+The capture registers are listed below (specification section 9.4).
+
+=======  ============  ======  ======  ======================================================
+Offset   Name          Access  Reset   Description
+=======  ============  ======  ======  ======================================================
+0x00     CTRL          RW      0       0 raw input 0, 1 raw input 1, 2 integrated records
+0x04     CMD           WO      0       0 capture reset, 1 clear the error stop
+0x08     STATUS        RO      1       0 idle, 1 stopped by an error, 2 overflow seen
+0x0c     BASE_LO       RW      0       ring base bits 31:0, aligned to the ring size
+0x10     BASE_HI       RW      0       7:0 ring base bits 39:32
+0x14     SIZE          RW      12      5:0 log2 of the ring size in bytes, 12 to 32
+0x18     WPTR          RO      0       byte offset of the next record
+0x1c     RPTR          RW      0       byte offset of the oldest unread record
+0x20     THRESHOLD     RW      0       bytes held that raise the capture threshold cause
+0x24     DROPS         WC      0       records dropped, saturating
+=======  ============  ======  ======  ======================================================
+
+BASE, SIZE and CTRL are locked (``REG_LOCKED``) while the engine is not idle
+and any CTRL enable is set. A SIZE outside 12 to 32 or a base not aligned to
+the size is refused (``REG_VALUE``).
 
 4 Requests that meet
 ====================

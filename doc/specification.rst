@@ -210,8 +210,8 @@ is false the instruction is skipped, and it behaves exactly as a WAIT of the
 same duration. The channel's on or off state, its envelope and its offsets
 carry on and no parameter changes.
 
-Exact zero at the DAC ports is reserved for a channel that is idle, done,
-halted, stopped or in reset. A running channel that is off still passes the
+Exact zero at the DAC ports is reserved for a channel that is idle, primed,
+done, halted, stopped or in reset. A running channel that is off still passes the
 output offsets of the conditioning chain.
 
 4 Schedule and run control
@@ -258,7 +258,9 @@ The command is refused, and no channel starts, when any selected channel is
 busy (code ``START_BUSY``), when the absolute time is too near (code
 ``START_TIME``) or when the readout clear mask names an input with a window
 scheduled or open (code ``START_RO_CLEAR``). A refused command is logged with
-the channel mask in the detail field.
+the channel mask in the detail field. The register write of a refused command
+still completes with OKAY, so software reads the log or SUMMARY to see the
+refusal.
 
 When a channel starts, it fetches from address 0 of its active bank and its
 run context is reset: amplitude 0, current frame 0, channel off, slew limiter
@@ -349,27 +351,47 @@ accept host accesses in the next cycle.
 5 Conditions and the outcome register
 =====================================
 
+5.1 Outcome register
+--------------------
+
 The measurement unit holds a 32-bit outcome register. Each bit has a value, a
-valid flag, an invalid flag, a pending flag and a window tag. Each issue engine
-announces an RDO one cycle before its start, so the bit's pending flag is seen
-by every channel's decision in the RDO's own start cycle. A result is usable
-exactly L_DELIVER cycles after the discriminator writes it, in every channel at
-once.
+valid flag, an invalid flag, a pending flag and the tag of the RDO that owns it.
+After reset every bit is not valid, not invalid and not pending, with value 0.
+
+Each issue engine announces an RDO one cycle before its start. The RDO that
+owns bit *b* (section 7.1) sets its pending flag in its start cycle *S*, so the
+pending flag is seen by every channel's decision in that same cycle, and takes
+the bit's tag. Its result is written by the readout in cycle
+*W* + L_RESULT - L_DELIVER and delivered L_DELIVER cycles later, in every
+channel at once. In the delivery cycle the bit becomes valid, its value and
+invalid flag take the result's, and its pending flag clears. A result whose
+tag is no longer the bit's tag, because a later RDO owns the bit, is dropped and
+logged (``STALE_RESULT``). A rejected RDO that owns its bit writes it invalid
+in its start cycle, so that result is delivered in cycle *S* + L_DELIVER.
+
+The default register holds one default value per bit.
+
+5.2 Conditional decision
+------------------------
 
 A conditional instruction decides in its start cycle *S*. It uses bit *b* only
 if *b* is valid, not pending and not invalid in that cycle. Otherwise it takes
-bit *b* of the default register, sets the channel's late or invalid violation
-flag and logs ``COND_LATE`` or ``COND_INVALID``, and the schedule is unchanged.
-A bit that was never measured is late. A result whose window opened before the
-bit's latest RDO is dropped and logged (``STALE_RESULT``). When RDOs of several
-channels name the same result bit in one cycle, the lowest channel owns the
-bit and the others are rejected without writing it, so a decision never uses a
-bit whose window has not closed.
+bit *b* of the default register, sets the channel's violation flag and logs the
+event: ``COND_INVALID`` when the bit is invalid and not pending, and
+``COND_LATE`` in every other case (pending, or never measured). The schedule is
+unchanged. Because a pending flag covers the whole time from the RDO's start to
+the delivery of its result, a decision never uses a bit whose window has not
+closed.
 
-Each frame has one feedback rule (enable, bit, polarity, phase step). The rule
-adds its step to the frame's phase offset when bit *b* is delivered valid with
-the selected value. When an STP and a rule update one frame in the same cycle,
-the STP is applied first and the rule's step is added to the result.
+5.3 Feedback rules
+------------------
+
+Each frame of every channel has one feedback rule (enable, bit, polarity, phase
+step *P*). In a cycle in which bit *b* is delivered valid, not invalid and with
+the value equal to the polarity, the rule adds ``P << 16`` to the frame's phase
+offset, effective for the samples of that delivery cycle. When an STP and a
+rule update one frame in the same cycle, the STP is applied first and the
+rule's step is added to the result.
 
 6 Pulse datapath
 ================
@@ -498,18 +520,64 @@ produces I = Q = 0 at this point in both modes.
 -----------------------
 
 The conditioning chain holds the quadrature-correction matrix with offsets,
-the 16-tap predistortion FIR and the two-pole bias-tee IIR, then the skew delay
-and the output saturation. The matrix, FIR and IIR occupy fixed pipeline stages
-(section 8.2). In this release they are not built, so their stages pass the
-samples unchanged.
+the 16-tap predistortion FIR and the two-pole bias-tee IIR, then the output
+saturation and the skew delay. Every coefficient can be written at any time.
+A write applies to the samples that reach the stage using the coefficient from
+cycle *C* + L_REG on, so a change between pulses is exact and a change during a
+pulse takes effect at a fixed point of the pipeline. The reset values make
+every stage an identity. In RF mode the IIR states are held at zero.
 
-The skew delay *k_s* (0 to 255 samples) delays every sample of the channel,
-so output sample *n* is the conditioned sample *n* - *k_s*. Samples from
-before the first START after reset are zero.
+The quadrature-correction stage takes the I and Q samples of section 6.4.
+With the signed Q2.14 coefficients ``m11``, ``m12``, ``m21``, ``m22`` and the
+signed 16-bit offsets ``oI`` and ``oQ`` it forms
 
-The saturation stage clamps each sample to 16 bits. Every sample whose value
-was outside that range increments the clip counter of its lane (I or Q). The
-counters are 32 bits wide and saturate.
+.. code-block:: text
+
+    RF mode:  x1I = rnd(m11 * I + m12 * Q, 14) + oI
+              x1Q = rnd(m21 * I + m22 * Q, 14) + oQ
+    DC mode:  x1I = I + oI
+              x1Q = 0
+
+The results are signed 19-bit. A running channel that is off still outputs the
+offsets here.
+
+The FIR filters each lane with its own 16 signed Q2.14 taps ``h[0]`` to
+``h[15]`` (``hI`` for I, ``hQ`` for Q). With *n* the sample index of the lane,
+
+.. code-block:: text
+
+    x2[n] = sat20(rnd(h[0] * x1[n] + h[1] * x1[n-1] + ... + h[15] * x1[n-15], 14))
+
+where ``sat20`` clamps to the signed 20-bit range and ``x1[m]`` is zero for
+every sample whose exact-zero mask is set, so the filter history clears while
+the channel is halted, stopped or idle.
+
+The IIR corrects the bias-tee droop of DC channels. In RF mode it is bypassed
+with the same latency. In DC mode it acts on the I lane. It has two sections
+*k* (1 and 2), each with four signed Q1.17 coefficients ``A_k[p]`` and four
+``B_k[m]`` (p, m from 0 to 3), normally ``A_k[p] = a_k^(p+1)`` and
+``B_k[m] = g_k * a_k^m`` for a pole ``a_k`` and a gain ``g_k``, computed by
+software. The section works on the four samples ``x_0`` to ``x_3`` of a cycle
+*t* (``x_i = x2[4t + i]``) and keeps one signed 24-bit state ``s_k``:
+
+.. code-block:: text
+
+    v_k,p(t) = sat24(rnd(A_k[p] * s_k(t-1), 17)
+                     + rnd(B_k[p] * x_0, 17) + ... + rnd(B_k[0] * x_p, 17))
+    s_k(t)   = v_k,3(t)
+    x3[4t+p] = x_p + v_1,p(t) + v_2,p(t)
+
+This is the look-ahead form of ``s[n] = a * s[n-1] + g * x[n]``, so the
+recursive loop holds one multiply and one add per cycle. The states are zero
+while the mask is set. In RF mode and for the Q lane ``x3 = x2``.
+
+The saturation stage clamps each ``x3`` to 16 bits. Every sample whose value
+was outside that range, and whose mask (section 6.6) is clear, increments the
+clip counter of its lane (I or Q). The counters are 32 bits wide and saturate.
+
+The skew delay *k_s* (0 to 255 samples) follows the saturation and delays
+every sample of the channel, so output sample *n* is the saturated sample
+*n* - *k_s*. Samples from before the first START after reset are zero.
 
 6.6 Exact zero
 --------------
@@ -523,42 +591,115 @@ are cleared while the mask is set.
 7 Readout
 =========
 
-An RDO opens a window on its input from ADC cycle *S* + RO_DELAY for *window*
-cycles, where *S* is the RDO's start cycle and RO_DELAY is the input's delay
-register (at least MIN_RO_DELAY). The last ADC sample of the window is in cycle
-*W* = *S* + RO_DELAY + *window* - 1, and its result can steer an instruction
-that starts in cycle *W* + L_RESULT.
+7.1 Windows
+-----------
 
-One window per input can be scheduled or open at a time. An RDO for a busy
-input, or the loser of two RDOs for one input in one cycle (the lower channel
-wins), is rejected. Its result is written invalid and logged (``RDO_BUSY`` or
-``RDO_COLLISION``). The discrimination set of the RDO selects the rotation,
-threshold, input shift, weight base and, for charge sensing, the filter length,
-dwell and polarity.
+An RDO names an input, a result bit and a discrimination set. It opens a window
+on its input from ADC cycle *S* + RO_DELAY for *window* cycles, where *S* is the
+RDO's start cycle and RO_DELAY is the input's delay register (MIN_RO_DELAY to
+65,535). The window holds the 2 *window* samples of ADC cycles *S* + RO_DELAY to
+*W* = *S* + RO_DELAY + *window* - 1, numbered *n* = 0, 1, ... in arrival order.
+The result is written in cycle *W* + L_RESULT - L_DELIVER and can steer an
+instruction that starts in cycle *W* + L_RESULT.
 
-In reflectometry mode the input's own 32-bit NCO (two phases per cycle)
-downconverts each sample, which is weighted from the input's 4K-entry weight
-memory (samples past the table use its last entry) and integrated in saturating
-48-bit I and Q accumulators. The discriminator rotates the full-precision sums,
-rounds once and compares with the threshold, so its decision differs from an
-exact computation only within 1 LSB of the threshold.
+An input is busy from the start cycle of an accepted RDO to the window's last
+cycle *W*. An RDO is rejected when its input is busy in its start cycle
+(``RDO_BUSY``), when a lower channel issues an RDO for the same input in the
+same cycle (``RDO_COLLISION``), or when the input is in host-update mode
+(``RDO_UPDATE_MODE``). A rejected RDO writes its bit invalid in its start cycle,
+so the bit is delivered invalid in cycle *S* + L_DELIVER. When RDOs of several
+channels name the same result bit in one cycle, the lowest of them owns the bit
+and every other one is rejected (``RDO_COLLISION``) without writing the bit.
+Every rejection is logged by the measurement unit with the bit number as
+detail.
 
-In charge-sensing mode a moving average of 2^k samples (k from 0 to 8) is
-compared with the threshold. The sum and its history are cleared at window
-open, and threshold and dwell are evaluated only once 2^k samples of the window
-have entered, so a window shorter than 2^k samples gives an invalid shot. A
-blip is seen when the filtered signal stays past the threshold for at least the
-dwell count of consecutive samples, and the outcome is 1 if a blip was seen.
+The discrimination set selects the rotation, threshold, shifts and weight base
+of reflectometry and the filter length, dwell and polarity of charge sensing.
+The input's mode (reflectometry or charge sensing) is a register of the input.
 
-An ADC sample at full scale or with the out-of-range flag inside the window,
-accumulator saturation or a value outside the discriminator's range marks the
-shot invalid. A readout NCO clear from a START that takes effect while a window
-on that input is scheduled or open marks that shot invalid and is logged
-(``RO_CLEAR_IN_WINDOW``).
+7.2 Reflectometry
+-----------------
 
-The readout, the measurement unit and the statistics are not built in this
-release. Their registers are absent, a conditional instruction finds every bit
-late, and an RDO plays its pulse and writes no result.
+Each input has a readout NCO with a 32-bit accumulator ``racc`` and a 32-bit
+increment ``rinc`` (the NCO_FREQ register). It advances by 2 ``rinc`` every
+cycle. Sample *j* (0 or 1) of cycle *t* has phase ``racc(t) + j * rinc`` and
+takes sine and cosine from section 6.2. A START with the input in its readout
+clear mask sets ``racc`` to zero in the channels' first start cycle.
+
+The weight and the NCO phase of each sample are known before the sample
+arrives, so they are combined into a complex reference first. Each sample *x*
+(signed 16-bit) of the window is then weighted and integrated as follows, with
+*W_n* the weight of sample *n*, *h* the set's input shift (0 to 16) and
+``rnd(x, 0) = x``:
+
+.. code-block:: text
+
+    ci  = rnd(W_n * cos, 16)                      (signed 18-bit)
+    cq  = rnd(W_n * -sin, 16)                     (signed 18-bit)
+    wi  = rnd(x * ci, h)
+    wq  = rnd(x * cq, h)
+    SI  = sum of wi over the window               (signed 48-bit)
+    SQ  = sum of wq over the window               (signed 48-bit)
+
+*W_n* is entry ``min(base + n, 4095)`` of the input's weight memory, with *base*
+the set's weight base, so samples past the table use its last entry. The sums
+start at zero at window open. A sum that leaves the signed 48-bit range
+saturates and marks the shot invalid.
+
+The discriminator rotates the full sums by the set's coefficients *c* and *s*
+(signed 16-bit, Q1.15), rounds once by the set's output shift *g* (0 to 31)
+and compares with the signed 32-bit threshold *T*:
+
+.. code-block:: text
+
+    u       = SI * c - SQ * s                     (exact)
+    r       = rnd(u, 15 + g)
+    outcome = 1 if r >= T, otherwise 0
+
+A value *r* outside the signed 32-bit range marks the shot invalid. The
+decision equals that of the exact comparison ``u / 2^(15 + g) >= T`` except
+when the exact value lies within half an LSB of *T*, so every disagreement with
+an exact model that uses the same sums is within 1 LSB of the threshold.
+
+7.3 Charge sensing
+------------------
+
+Charge sensing uses the raw samples. With *k* the set's filter length (0 to 8)
+the moving sum over the last 2^k samples of the window and the filtered value
+are
+
+.. code-block:: text
+
+    A_n = x_n + x_(n-1) + ... + x_(n-2^k+1)       (samples of this window only)
+    f_n = A_n >>> k
+
+The sum and its history are cleared at window open, and *f_n* is evaluated only
+for *n* >= 2^k - 1, once a full average has entered. A sample is past the
+threshold when ``f_n > T`` with polarity 0, or ``f_n < T`` with polarity 1 (*T*
+is the set's threshold). A blip is seen when at least *dwell* consecutive
+evaluated samples are past the threshold (*dwell* from 1 to 65,535, 0 acts as
+1), and the outcome is 1 if a blip was seen in the window. A window of fewer
+than 2^k samples gives an invalid shot.
+
+7.4 Invalid shots
+-----------------
+
+A shot is invalid when, inside its window, a sample is at full scale (-32768 or
+32767), the input's out-of-range flag is set in a cycle of the window, a sum
+saturates or the discriminator value leaves its range. A readout NCO clear from
+a START that takes effect while a window on that input is scheduled or open
+marks that shot invalid and is logged (``RO_CLEAR_IN_WINDOW``). An invalid
+shot is delivered with its invalid flag set and its value 0.
+
+7.5 Host-update mode and readout reset
+--------------------------------------
+
+The weight memory of an input can be written only while the input is in
+host-update mode. Entering the mode is refused while the input is busy
+(``REG_LOCKED``), and an RDO for an input in the mode is rejected. The readout
+reset command ends a scheduled or open window with an invalid result and holds
+the input in reset for 16 cycles, during which a weight access completes with
+SLVERR (``SOFT_RESET``) and an RDO for the input is rejected (``RDO_BUSY``).
 
 8 Timing
 ========
@@ -608,35 +749,37 @@ Stage  Register contents
 8      mixing products
 9      rounded and saturated I and Q
 10     quadrature-correction products
-11     quadrature-correction sums and offsets
+11     quadrature-correction sums and offsets (x1)
 12     FIR products
 13     FIR partial sums
-14     FIR sums
-15     IIR section outputs
-16     IIR merged sum
-17     skew ring read
-18     lane rotate, saturation, clip count, exact-zero mask
+14     FIR sums, rounded and saturated (x2)
+15     IIR feed-forward products
+16     IIR states and section outputs
+17     merged sum (x3), saturation, clip count, skew ring write
+18     skew ring read, lane rotate, exact-zero mask
 19     DAC port registers
 =====  ===========================================================================
 
 8.3 Result pipeline
 -------------------
 
-The table below lists the planned stages of the result path from the cycle *W*
-of the last ADC sample of a window.
+The table below lists the stages of the result path. Stage *n* holds values
+for the last ADC sample of a window, taken in cycle *W*, in cycle *W* + *n*.
+Charge sensing uses the same stage count.
 
 =====  ===========================================================================
 Stage  Register contents
 =====  ===========================================================================
-1      ADC input register
-2      downconversion products
-3      weighted products
-4      integrator sums
-5      rotation partial products
-6      rotation sums, rounded
-7      threshold compare
-8      outcome register write
-9, 10  delivery delay (L_DELIVER)
+1      ADC input register, complex reference of the sample
+2      weighted products (reflectometry), moving sum (charge sensing)
+3      integrator sums, filtered value
+4      rotation partial products, threshold compare
+5      rotation sum
+6      rounded discriminator value and range check, dwell count
+7      threshold compare, blip decision
+8      result to the measurement unit, outcome register write
+9      delivery delay
+10     delivered outcome, usable by an instruction starting in this cycle
 =====  ===========================================================================
 
 9 Memories
@@ -693,7 +836,8 @@ weight memory            while its input is in host-update mode (writes)
 
 Settings that shape timing or a window are locked while in use. A write to a
 locked setting completes with SLVERR, changes nothing and is logged
-(``REG_LOCKED``). The locks are listed below.
+(``REG_LOCKED``). A lock is judged in cycle *C* + 1, when the write reaches
+its register. The locks are listed below.
 
 =======================================  =========================================
 Setting                                  Locked while
