@@ -853,6 +853,59 @@ frequency, discrimination sets           the input has a window scheduled or ope
 Coefficients of the matrix, offsets, FIR and IIR can be written at any time and
 take effect at once.
 
+9.4 Capture
+-----------
+
+The capture engine writes records into a ring buffer in host memory through
+the AXI4 master. A record is 32 bytes (two 128-bit beats) and is written at
+byte offset WPTR from the ring base, so the ring holds SIZE / 32 records. The
+ring base is aligned to the ring size, which is a power of two from 4 KB to
+4 GB. The engine advances WPTR by 32 only after every beat of the record has
+been answered OKAY, in record order. The host frees space by advancing RPTR.
+The ring is full when ``(WPTR + 32 - RPTR) mod SIZE`` is 0, so one record slot
+always stays empty.
+
+Beat 0 of a record (the lower address) holds the header listed below.
+
+=======  ==========  =====================================================================
+Bits     Field       Description
+=======  ==========  =====================================================================
+47:0     time        raw: ADC cycle of the record's first sample; result: cycle *W* of
+                     the window's last sample
+49:48    kind        1 raw samples, 2 integrated result
+50       input       readout input
+55:51    bit         result bit of the window
+59:56    tag         tag of the owning RDO
+63:60    count       raw: number of valid samples in the payload (2 to 8)
+96:64    index       raw: index of the record's first sample in the window
+97       value       result: outcome
+98       invalid     result: invalid flag
+=======  ==========  =====================================================================
+
+Beat 1 holds the payload. A raw record carries up to eight consecutive samples
+of one window, the first in bits 15:0, with unused samples zero. An integrated
+record carries SI sign-extended to 64 bits in bits 63:0 and SQ in bits
+127:64.
+
+With raw capture enabled for an input, every window of that input is cut into
+records of eight samples (four ADC cycles), and a final partial record carries
+fewer. With integrated capture enabled, every result written by either input
+produces one record in its write cycle. Records pass through a 64-entry FIFO of
+128-bit beats. A record that does not fit into the FIFO or the ring is dropped
+whole, the DROPS counter increments, and the first drop after capture was
+enabled or the counter was cleared is logged (``CAPTURE_OVERFLOW``). The
+readout never waits for capture.
+
+The engine writes INCR bursts of 16-byte beats of up to 16 beats that never
+cross a 4 KB boundary and keeps up to four bursts in flight. A write response
+other than OKAY stops the engine (``CAPTURE_WRITE`` logged, status error set).
+The capture reset command and the error stop both drain the engine: no new
+address is issued, every burst whose address was accepted is completed with
+WSTRB zero for the beats not yet sent, and every outstanding response is
+accepted before the status reports the engine idle. The capture reset then
+sets WPTR to zero and clears the FIFO. While the drain is in progress a write
+to a capture register other than CMD completes with SLVERR (``SOFT_RESET``).
+
 10 Errors
 =========
 

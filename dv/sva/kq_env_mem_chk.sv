@@ -32,7 +32,11 @@ module kq_env_mem_chk
     input logic                             reg_ack,
     input logic                             reg_error,
     input err_code_e                        reg_error_code,
-    input logic      [      EnvIdWidth-1:0] count
+    input logic      [      EnvIdWidth-1:0] count,
+    input logic                             env_read,
+    input logic                             desc_read,
+    input logic                             env_read_q,
+    input logic                             desc_read_q
 );
 
   localparam int DescSelectBit = MemLineAddrWidth - 1;
@@ -180,6 +184,14 @@ module kq_env_mem_chk
   assert property (!(reg_hit && reg_write) |=> $stable(count))
   else $error("kq_env_mem_chk: ENV_COUNT changed without a write");
 
+  // ===========================================================================
+  // Response select
+  // ===========================================================================
+
+  a_read_select :
+  assert property (env_read_q == $past(env_read) && desc_read_q == $past(desc_read))
+  else $error("kq_env_mem_chk: response select does not follow the accepted read");
+
 endmodule
 
 bind kq_env_mem kq_env_mem_chk u_kq_env_mem_chk (
@@ -207,5 +219,9 @@ bind kq_env_mem kq_env_mem_chk u_kq_env_mem_chk (
     .reg_ack       (regs.ack),
     .reg_error     (regs.error),
     .reg_error_code(regs.error_code),
-    .count         (count_q)
+    .count         (count_q),
+    .env_read      (env_read),
+    .desc_read     (desc_read),
+    .env_read_q    (env_read_q),
+    .desc_read_q   (desc_read_q)
 );

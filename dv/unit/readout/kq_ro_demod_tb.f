@@ -11,3 +11,4 @@ rtl/common/kq_err_if.sv
 -y rtl/models
 +libext+.sv
 dv/sva/kq_ro_demod_chk.sv
+dv/sva/kq_charge_sense_chk.sv
