@@ -364,10 +364,12 @@ pending flag is seen by every channel's decision in that same cycle, and takes
 the bit's tag. Its result is written by the readout in cycle
 *W* + L_RESULT - L_DELIVER and delivered L_DELIVER cycles later, in every
 channel at once. In the delivery cycle the bit becomes valid, its value and
-invalid flag take the result's, and its pending flag clears. A result whose
-tag is no longer the bit's tag, because a later RDO owns the bit, is dropped and
-logged (``STALE_RESULT``). A rejected RDO that owns its bit writes it invalid
-in its start cycle, so that result is delivered in cycle *S* + L_DELIVER.
+invalid flag take the result's, and its pending flag clears. A result is
+stale when a later RDO owns the bit by the result's delivery cycle. A stale
+result is dropped, so nothing is delivered and the bit stays pending for the
+later RDO, and it is logged (``STALE_RESULT``). A rejected RDO that owns its
+bit writes it invalid in its start cycle, so that result is delivered in cycle
+*S* + L_DELIVER.
 
 The default register holds one default value per bit.
 
@@ -688,8 +690,9 @@ A shot is invalid when, inside its window, a sample is at full scale (-32768 or
 32767), the input's out-of-range flag is set in a cycle of the window, a sum
 saturates or the discriminator value leaves its range. A readout NCO clear from
 a START that takes effect while a window on that input is scheduled or open
-marks that shot invalid and is logged (``RO_CLEAR_IN_WINDOW``). An invalid
-shot is delivered with its invalid flag set and its value 0.
+marks that shot invalid and is logged (``RO_CLEAR_IN_WINDOW``). A window
+whose RDO starts in the first start cycle of that START is not affected,
+because it opens on the cleared phase. An invalid shot is delivered with its invalid flag set and its value 0.
 
 7.5 Host-update mode and readout reset
 --------------------------------------

@@ -129,34 +129,42 @@ module kq_meas_chk
   // The model keeps the tag of the latest owning RDO of each bit and whether
   // its result has been delivered. A bit is pending while that result is
   // outstanding.
-  logic          [ TagWidth-1:0] tag_now        [NumResultBits];
-  logic          [ TagWidth-1:0] tag_next       [NumResultBits];
-  bit_mask_t                     done;
-  bit_mask_t                     done_next;
-  bit_mask_t                     owned_start;
-  bit_mask_t                     refused_start;
-  channel_mask_t                 announce_last;
-  channel_mask_t                 accept_last;
-  err_code_e                     code_last      [  NumChannels];
+  logic          [      TagWidth-1:0] tag_now         [NumResultBits];
+  logic          [      TagWidth-1:0] tag_next        [NumResultBits];
+  bit_mask_t                          done;
+  bit_mask_t                          done_next;
+  bit_mask_t                          owned_start;
+  bit_mask_t                          refused_start;
+  channel_mask_t                      announce_last;
+  channel_mask_t                      accept_last;
+  err_code_e                          code_last       [  NumChannels];
 
-  bit_mask_t                     model_write;
-  bit_mask_t                     model_value;
-  bit_mask_t                     model_invalid;
-  logic          [NumInputs-1:0] model_stale;
-  bit_mask_t                     flight_valid;
-  bit_mask_t                     flight_value;
-  bit_mask_t                     flight_invalid;
-  logic          [ TagWidth-1:0] flight_tag     [NumResultBits];
+  bit_mask_t                          model_write;
+  bit_mask_t                          model_value;
+  bit_mask_t                          model_invalid;
+  logic          [     NumInputs-1:0] model_stale;
+  bit_mask_t                          flight_valid;
+  bit_mask_t                          flight_value;
+  bit_mask_t                          flight_invalid;
+  logic          [      TagWidth-1:0] flight_tag      [NumResultBits];
+
+  // A result is stale as well when an RDO takes its bit before the delivery,
+  // in the write cycle or in the cycle after it.
+  logic          [     NumInputs-1:0] model_take;
+  logic          [     NumInputs-1:0] model_take_q;
+  logic          [ResultBitWidth-1:0] model_take_bit_q[    NumInputs];
 
   always_comb begin
     model_write   = refused_start;
     model_value   = '0;
     model_invalid = refused_start;
     for (int i = 0; i < NumInputs; i++) begin
-      model_stale[i] = result_valid[i];
+      model_stale[i] = result_valid[i] || (model_take_q[i] && owned[model_take_bit_q[i]]);
+      model_take[i]  = 1'b0;
       if (result_valid[i] && !done[result_bit[i]] && (result_tag[i] == tag_now[result_bit[i]])
-          && !model_write[result_bit[i]]) begin
-        model_stale[i]               = 1'b0;
+          && !owned[result_bit[i]] && !model_write[result_bit[i]]) begin
+        model_take[i]                = 1'b1;
+        model_stale[i]               = model_take_q[i] && owned[model_take_bit_q[i]];
         model_write[result_bit[i]]   = 1'b1;
         model_value[result_bit[i]]   = result_value[i];
         model_invalid[result_bit[i]] = result_invalid[i];
@@ -182,6 +190,7 @@ module kq_meas_chk
       announce_last  <= '0;
       accept_last    <= '0;
       flight_valid   <= '0;
+      model_take_q   <= '0;
       flight_value   <= '0;
       flight_invalid <= '0;
       for (int b = 0; b < NumResultBits; b++) begin
@@ -200,7 +209,11 @@ module kq_meas_chk
           flight_tag[b] <= tag_now[b];
         end
       end
-      flight_valid   <= model_write;
+      flight_valid <= model_write;
+      model_take_q <= model_take;
+      for (int i = 0; i < NumInputs; i++) begin
+        model_take_bit_q[i] <= result_bit[i];
+      end
       flight_value   <= model_value;
       flight_invalid <= model_invalid;
     end
@@ -422,12 +435,12 @@ module kq_meas_chk
   else $error("kq_meas_chk: channel view of the last cycle differs from the register state");
 
   a_deliver_delay :
-  assert property (view_delivered == flight_valid)
+  assert property (view_delivered == (flight_valid & ~owned))
   else
     $error(
         "kq_meas_chk: delivery strobes %h, expected %h (delivery %0d cycles after the write)",
         view_delivered,
-        flight_valid,
+        flight_valid & ~owned,
         LDeliver
     );
 

@@ -49,15 +49,18 @@ module kq_outcome
   // ===========================================================================
 
   logic [    NumInputs-1:0] current;
+  logic [    NumInputs-1:0] cancel;
   logic [    NumInputs-1:0] take;
   logic [NumResultBits-1:0] write;
   logic [NumResultBits-1:0] write_value;
   logic [NumResultBits-1:0] write_invalid;
 
-  // A result counts only while its bit is pending under the same tag.
+  // A result counts only while its bit is pending under the same tag. An RDO
+  // that takes the bit before the delivery makes the result stale as well, so
+  // the tag is checked again in the write stage below.
   for (genvar i = 0; i < NumInputs; i++) begin : g_input
     assign current[i] = result_valid[i] && pending[result_bit[i]] &&
-        (result_tag[i] == tag[result_bit[i]]);
+        (result_tag[i] == tag[result_bit[i]]) && !own_next[result_bit[i]];
   end
 
   // A refused RDO started this cycle and holds the newest tag, so it writes
@@ -77,20 +80,31 @@ module kq_outcome
     end
   end
 
-  assign stale = result_valid & ~take;
+  assign stale = (result_valid & ~take) | cancel;
 
   // ===========================================================================
   // Tags and write stage
   // ===========================================================================
 
-  logic [NumResultBits-1:0] written;
-  logic [NumResultBits-1:0] written_value;
-  logic [NumResultBits-1:0] written_invalid;
+  logic [ NumResultBits-1:0] written;
+  logic [ NumResultBits-1:0] written_value;
+  logic [ NumResultBits-1:0] written_invalid;
+  logic [ NumResultBits-1:0] delivered;
+  logic [     NumInputs-1:0] take_q;
+  logic [ResultBitWidth-1:0] take_bit_q      [NumInputs];
+
+  // recheck in the write stage
+  for (genvar i = 0; i < NumInputs; i++) begin : g_cancel
+    assign cancel[i] = take_q[i] && own_next[take_bit_q[i]];
+  end
+
+  assign delivered = written & ~own_next;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       own_start       <= '0;
       refuse          <= '0;
+      take_q          <= '0;
       written         <= '0;
       written_value   <= '0;
       written_invalid <= '0;
@@ -103,6 +117,10 @@ module kq_outcome
       written         <= write;
       written_value   <= write_value;
       written_invalid <= write_invalid;
+      take_q          <= take;
+      for (int i = 0; i < NumInputs; i++) begin
+        take_bit_q[i] <= result_bit[i];
+      end
       for (int b = 0; b < NumResultBits; b++) begin
         tag[b] <= tag[b] + TagWidth'(own_next[b]);
       end
@@ -115,11 +133,11 @@ module kq_outcome
 
   // A delivery leaves the bit pending when a later RDO took it after the
   // write, because that RDO's window is still open.
-  assign valid_next     = valid | written;
-  assign value_next     = (value & ~written) | (written_value & written);
-  assign invalid_next   = (invalid & ~written) | (written_invalid & written);
-  assign pending_next   = own_next | (pending & ~(written & ~own_start));
-  assign delivered_next = written;
+  assign valid_next     = valid | delivered;
+  assign value_next     = (value & ~delivered) | (written_value & delivered);
+  assign invalid_next   = (invalid & ~delivered) | (written_invalid & delivered);
+  assign pending_next   = own_next | (pending & ~(delivered & ~own_start));
+  assign delivered_next = delivered;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -203,13 +203,15 @@ module kq_ro_demod
   // ===========================================================================
 
   // A clear pulse in cycle c zeroes racc in c+1, so the registered pulse is
-  // checked against the busy input.
+  // checked against the windows scheduled before c+1. A window accepted in
+  // c+1 itself opens at least MIN_RO_DELAY later on the cleared phase, so a
+  // run that starts with a clear and an RDO keeps its first shot.
   logic clear_effect_q;
   logic clear_in_window;
   logic schedule_invalid_q;
   logic force_end;
 
-  assign clear_in_window = clear_effect_q && busy;
+  assign clear_in_window = clear_effect_q && busy_q;
   assign force_end       = reset_start_q && busy_q;
 
   always_ff @(posedge clk) begin
@@ -219,7 +221,7 @@ module kq_ro_demod
     end else begin
       clear_effect_q <= nco_clear;
       if (accept) begin
-        schedule_invalid_q <= clear_effect_q || in_reset || update_mode;
+        schedule_invalid_q <= in_reset || update_mode;
       end else if (clear_in_window) begin
         schedule_invalid_q <= 1'b1;
       end
