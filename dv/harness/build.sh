@@ -5,14 +5,16 @@
 
 set -uo pipefail
 
-out=build/harness
+out=${KQ_HARNESS_OUT:-build/harness}
 sim_list=rtl/kq_sim.f
 sva_list=dv/kq_sva.f
 root=$(pwd)
 
-model=(dv/model/kq_isa.cpp dv/model/kq_dsp.cpp dv/model/kq_model.cpp dv/model/kq_model_host.cpp)
+model=(dv/model/kq_isa.cpp dv/model/kq_dsp.cpp dv/model/kq_model.cpp dv/model/kq_model_host.cpp
+  dv/model/kq_model_readout.cpp)
 bench=(dv/harness/kq_bench.cpp dv/harness/kq_axi.cpp dv/harness/kq_loader.cpp
-  dv/harness/kq_script.cpp dv/harness/kq_random.cpp dv/harness/kq_harness.cpp)
+  dv/harness/kq_script.cpp dv/harness/kq_random.cpp dv/harness/kq_latency.cpp
+  dv/harness/kq_harness.cpp)
 headers=(dv/model/*.h dv/harness/*.h)
 
 fail() {
@@ -49,6 +51,7 @@ list_sources() {
 }
 
 mkdir -p "$out"
+out=$(cd "$out" && pwd)
 exec 9>"$out/.lock"
 flock 9
 
@@ -81,7 +84,7 @@ flags=(--cc --exe --build -O2 --assert --x-assign unique --x-initial unique
   -Wno-fatal -Wno-lint -Wno-style --top-module kq_top
   -CFLAGS "-std=c++17 -I$root/dv/model -I$root/dv/harness"
   -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1"
-  --Mdir "$out/obj" -o "$root/$out/kq_harness" -j "$(nproc)")
+  --Mdir "$out/obj" -o "$out/kq_harness" -j "$(nproc)")
 
 sources=$(
   {

@@ -4,6 +4,8 @@
 
 #include "kq_bench.h"
 
+#include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <fstream>
 
@@ -62,11 +64,8 @@ void Bench::step() {
   }
   in.trig = trig;
 
-  // unused converter and capture inputs
-  for (int input = 0; input < NumInputs; ++input) {
-    for (int lane = 0; lane < AdcLanes; ++lane) in.adc_data[input][lane] = rng() & 0xffff;
-  }
-  in.adc_oor = chance(2) ? rng() & 3 : 0;
+  // converters and the capture inputs
+  drive_adc(&in);
   in.cap_awready = chance(50);
   in.cap_wready = chance(50);
   in.cap_bvalid = false;
@@ -83,6 +82,10 @@ void Bench::step() {
   const std::string error = dut_->error();
   if (!error.empty()) fail(error);
 
+  for (int input = 0; input < NumInputs; ++input) {
+    model.adc_input(input, static_cast<int16_t>(in.adc_data[input][0]),
+                    static_cast<int16_t>(in.adc_data[input][1]), (in.adc_oor >> input) & 1);
+  }
   model.end_cycle(in.rst_n, trig);
   ++cycles_since_reset_;
   if (!in.rst_n) {
@@ -97,6 +100,15 @@ void Bench::step() {
   lite.settle();
 
   for (const PulseRecord& pulse : model.take_pulses()) pulses_.push_back(pulse);
+  for (const ShotRecord& shot : model.take_shots()) {
+    if (options.verbose) {
+      printf("note cycle %llu: shot input %d bit %u value %d invalid %d rejected %d sums %lld %lld\n",
+             static_cast<unsigned long long>(cycle()), shot.input, shot.bit, shot.value ? 1 : 0,
+             shot.invalid ? 1 : 0, shot.rejected ? 1 : 0, static_cast<long long>(shot.sum_i),
+             static_cast<long long>(shot.sum_q));
+    }
+    shots.push_back(shot);
+  }
   check_pulses();
 
   if (cycle() >= options.limit) fail("watchdog: test still running after " +
@@ -116,6 +128,23 @@ bool Bench::wait_idle(uint64_t limit) {
   return !stopped_;
 }
 
+// Pops every log record, each matched against the model only
+void Bench::drain_log() {
+  for (int count = 0; count < 40 && !stopped_; ++count) {
+    LiteHandle status = lite.read(RegErrlogBase + RegLogStatus);
+    while (!status->done && !stopped_) step();
+    if (stopped_ || (status->rdata & 0x1f) == 0) return;
+    LiteHandle low = lite.read(RegErrlogBase + RegLogTimeLo, true);
+    LiteHandle high = lite.read(RegErrlogBase + RegLogTimeHi, true);
+    LiteHandle info = lite.read(RegErrlogBase + RegLogInfo, true);
+    while (!info->done && !stopped_) step();
+    if (stopped_) return;
+    const uint64_t time = (uint64_t{high->rdata & 0xffff} << 32) | low->rdata;
+    const std::string problem = model.log_resolve(time, info->rdata);
+    if (!problem.empty()) fail(problem);
+  }
+}
+
 // =============================================================================
 // Stimulus
 // =============================================================================
@@ -132,6 +161,56 @@ void Bench::trigger_level(int trigger, bool level) {
   } else {
     trig_levels_ &= ~(1u << trigger);
   }
+}
+
+void Bench::drive_adc(Inputs* in) {
+  // Inputs without a trace keep the draw order of the earlier testbench, so
+  // older tests see the same stimulus.
+  if (adc[0].random && adc[1].random) {
+    for (int input = 0; input < NumInputs; ++input) {
+      for (int lane = 0; lane < AdcLanes; ++lane) in->adc_data[input][lane] = rng() & 0xffff;
+    }
+    in->adc_oor = chance(2) ? rng() & 3 : 0;
+    return;
+  }
+
+  const double pi = std::acos(-1.0);
+  const uint64_t here = cycle();
+  in->adc_oor = 0;
+  for (int input = 0; input < NumInputs; ++input) {
+    const AdcTrace& trace = adc[input];
+    if (trace.random) {
+      for (int lane = 0; lane < AdcLanes; ++lane) in->adc_data[input][lane] = rng() & 0xffff;
+      continue;
+    }
+    for (int lane = 0; lane < AdcLanes; ++lane) {
+      const uint64_t index = 2 * (here - trace.reference) + static_cast<uint64_t>(lane);
+      const uint32_t phase = trace.phase + static_cast<uint32_t>(trace.frequency * index);
+      double value = trace.offset + trace.amplitude * std::cos(2 * pi * phase / 4294967296.0);
+      if (trace.noise > 0) value += trace.noise * normal_(rng);
+      int64_t sample = std::clamp<int64_t>(std::llround(value), -32767, 32766);
+      for (const AdcEvent& event : trace.events) {
+        if (here < event.from || here >= event.to || !((event.lanes >> lane) & 1)) continue;
+        if (event.kind == AdcEvent::Add) sample = std::clamp<int64_t>(sample + event.value, -32767, 32766);
+        if (event.kind == AdcEvent::Force) sample = std::clamp<int64_t>(event.value, -32768, 32767);
+      }
+      in->adc_data[input][lane] = static_cast<uint16_t>(sample);
+    }
+    for (const AdcEvent& event : trace.events) {
+      if (event.kind == AdcEvent::Oor && here >= event.from && here < event.to) {
+        in->adc_oor |= 1u << input;
+      }
+    }
+  }
+}
+
+bool Bench::dut_sample(int channel, uint64_t sample, int16_t* i, int16_t* q) const {
+  const uint64_t end = 4 * cycle();
+  if (sample >= end || end - sample > SampleRing - 8) return false;
+  const SampleRecord& record = samples_[channel][sample % SampleRing];
+  *i = record.dut_i;
+  *q = record.dut_q;
+  return true;
 }
 
 // =============================================================================

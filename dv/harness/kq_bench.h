@@ -128,6 +128,33 @@ class MemMaster {
 };
 
 // =============================================================================
+// ADC traces
+// =============================================================================
+
+// A sample is offset + amplitude cos(2 pi (phase + frequency n) / 2^32) plus
+// Gaussian noise, with n = 2 (t - reference) + lane, clamped short of full
+// scale. Events then add to it, force it or raise the out-of-range flag.
+struct AdcEvent {
+  enum Kind { Add, Force, Oor };
+  Kind kind = Add;
+  uint64_t from = 0;  // first cycle
+  uint64_t to = 0;    // cycle after the last
+  unsigned lanes = 3;
+  int32_t value = 0;
+};
+
+struct AdcTrace {
+  bool random = true;  // uniform samples and a random flag, for tests without windows
+  int32_t offset = 0;
+  int32_t amplitude = 0;
+  uint32_t frequency = 0;
+  uint32_t phase = 0;
+  uint64_t reference = 0;  // cycle of sample 0
+  double noise = 0;
+  std::vector<AdcEvent> events;
+};
+
+// =============================================================================
 // Bench
 // =============================================================================
 
@@ -150,11 +177,16 @@ class Bench {
   void step();
   void run(uint64_t cycles);
   bool wait_idle(uint64_t limit = 100000);
+  void drain_log();
 
   // stimulus
   void reset(int cycles);
   void trigger_pulse(int trigger, uint64_t from_cycle, uint64_t length);
   void trigger_level(int trigger, bool level);
+  AdcTrace adc[NumInputs];
+
+  // DUT output of one DAC sample, if it is still held
+  bool dut_sample(int channel, uint64_t sample, int16_t* i, int16_t* q) const;
 
   // failures
   void fail(const std::string& message);
@@ -178,6 +210,7 @@ class Bench {
   uint64_t now() const { return model.time_base(); }
   bool in_reset() const { return reset_left_ > 0 || model.in_reset(); }
   bool chance(unsigned percent) { return rng() % 100 < percent; }
+  std::deque<ShotRecord> shots;  // model results not yet claimed by the test
   uint64_t pulses_checked = 0;
   uint64_t pulses_misplaced = 0;
   bool count_pulses = false;
@@ -196,6 +229,7 @@ class Bench {
     uint64_t to;
   };
 
+  void drive_adc(Inputs* in);
   void check_outputs(const Inputs& in, const Outputs& out);
   void check_pulses();
   void write_capture();
@@ -211,6 +245,7 @@ class Bench {
   std::vector<std::vector<SampleRecord>> samples_;
   std::deque<PulseRecord> pulses_;
   std::vector<int16_t> capture_;
+  std::normal_distribution<double> normal_;
 
   bool stopped_ = false;
   int failures_ = 0;

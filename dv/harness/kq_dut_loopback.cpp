@@ -117,6 +117,10 @@ class LoopbackDut : public Dut {
       if (read.beat++ == read.length) reads_.pop_front();
     }
 
+    for (int input = 0; input < NumInputs; ++input) {
+      model_.adc_input(input, static_cast<int16_t>(in.adc_data[input][0]),
+                       static_cast<int16_t>(in.adc_data[input][1]), (in.adc_oor >> input) & 1);
+    }
     model_.end_cycle(in.rst_n, in.trig);
     if (!in.rst_n) {
       lite_state_ = LiteIdle;

@@ -14,9 +14,16 @@ namespace {
 constexpr int EnvSamples = 512;
 constexpr uint32_t BarTimeout = 20000;
 
+// readout programs
+constexpr int WeightSamples = 512;
+constexpr uint64_t MaxWindow = 48;
+constexpr unsigned BitsPerInput = 8;
+constexpr unsigned MaxConditionals = 12;
+
 class RandomTest {
  public:
-  explicit RandomTest(Bench* bench) : bench_(*bench), rng_(bench->rng), loader_(bench) {}
+  RandomTest(Bench* bench, bool readout)
+      : bench_(*bench), rng_(bench->rng), loader_(bench), readout_(readout) {}
   int run();
 
  private:
@@ -30,8 +37,13 @@ class RandomTest {
                                 size_t segment_length);
   void start_run();
   void traffic();
-  void pop_log();
   void finish_checks();
+  void readout_setup();
+  void readout_settings();
+  void readout_traffic();
+  void readout_checks();
+  bool readout_slot(int channel, std::vector<uint64_t>* words);
+  int64_t conditional_bit(int channel);
 
   Bench& bench_;
   std::mt19937_64& rng_;
@@ -40,6 +52,19 @@ class RandomTest {
   unsigned widths_[NumTriggers] = {};
   unsigned armed_ = 0;
   bool conditional_[NumChannels] = {};
+
+  // Readout roles of a run: one reader per input, a channel that steers on
+  // the results and one whose frames follow them through feedback rules.
+  bool readout_ = false;
+  int reader_[NumInputs] = {-1, -1};
+  int steered_ = -1;
+  int follower_ = -1;
+  unsigned ro_delay_[NumInputs] = {};
+  unsigned next_bit_[NumInputs] = {};
+  unsigned conditionals_ = 0;
+  uint64_t shots_ = 0;
+  uint64_t ones_ = 0;
+  uint64_t invalids_ = 0;
 };
 
 uint64_t RandomTest::word(const std::string& mnemonic, const AsmFields& fields) {
@@ -143,8 +168,14 @@ std::vector<uint64_t> RandomTest::program(int channel, const std::vector<unsigne
       AsmFields fields = {{"silent", chance(20) ? 1 : 0},
                           {"frame", static_cast<int64_t>(pick(4))},
                           {"env", chance(35) ? 0 : static_cast<int64_t>(1 + pick(env_count_))}};
+      if (readout_ && readout_slot(channel, &words)) continue;
       if (roll < 70) {
-        if (count == conditional_at) {
+        const int64_t steer = readout_ ? conditional_bit(channel) : -1;
+        if (steer >= 0) {
+          fields.emplace_back("cond", static_cast<int64_t>(1 + pick(2)));
+          fields.emplace_back("bit", steer);
+          conditional_[channel] = true;
+        } else if (count == conditional_at) {
           fields.emplace_back("cond", static_cast<int64_t>(1 + pick(2)));
           fields.emplace_back("bit", static_cast<int64_t>(pick(32)));
           conditional_[channel] = true;
@@ -183,6 +214,152 @@ std::vector<uint64_t> RandomTest::program(int channel, const std::vector<unsigne
 }
 
 // =============================================================================
+// Readout
+// =============================================================================
+
+// Random weights for both inputs, written in host-update mode
+void RandomTest::readout_setup() {
+  for (int input = 0; input < NumInputs; ++input) {
+    const uint32_t base = RegReadoutBase + RegReadoutSpan * static_cast<uint32_t>(input);
+    std::vector<uint64_t> words(WeightSamples / 4, 0);
+    for (uint64_t& item : words) {
+      for (int lane = 0; lane < 4; ++lane) {
+        const int64_t weight = static_cast<int64_t>(pick(40001)) - 20000;
+        item |= uint64_t{static_cast<uint16_t>(weight)} << (16 * lane);
+      }
+    }
+    write_reg(base + RegRoMode, 2);
+    loader_.load(MemWeightBase + MemWeightSpan * static_cast<uint32_t>(input), words);
+    write_reg(base + RegRoMode, 0);
+  }
+}
+
+// Mode, delay, NCO and the four sets of both inputs, the ADC traces, the
+// rules of every channel and the default bits
+void RandomTest::readout_settings() {
+  for (int input = 0; input < NumInputs; ++input) {
+    const uint32_t base = RegReadoutBase + RegReadoutSpan * static_cast<uint32_t>(input);
+    const bool charge = chance(40);
+    const uint32_t frequency = static_cast<uint32_t>(rng_());
+    ro_delay_[input] = static_cast<unsigned>(MinRoDelay + pick(17));
+    write_reg(base + RegRoMode, charge ? 1 : 0);
+    write_reg(base + RegRoDelay, ro_delay_[input]);
+    write_reg(base + RegRoNcoFreq, frequency);
+    for (uint32_t set = 0; set < NumDiscSets; ++set) {
+      const uint32_t address = base + RegRoSetBase + RegRoSetSpan * set;
+      const int64_t threshold = charge ? static_cast<int64_t>(pick(4001)) - 2000
+                                       : static_cast<int64_t>(pick(2001)) - 1000;
+      write_reg(address + RegRoRotation, static_cast<uint32_t>(rng_()));
+      write_reg(address + RegRoThreshold, static_cast<uint32_t>(threshold));
+      write_reg(address + RegRoShift, static_cast<uint32_t>(4 + pick(9)) |
+                                          static_cast<uint32_t>(pick(9)) << 8);
+      write_reg(address + RegRoWeight, static_cast<uint32_t>(pick(WeightSamples - 2 * MaxWindow)));
+      write_reg(address + RegRoCharge, static_cast<uint32_t>(pick(5)) |
+                                           static_cast<uint32_t>(pick(2)) << 8 |
+                                           static_cast<uint32_t>(1 + pick(6)) << 16);
+    }
+
+    AdcTrace& trace = bench_.adc[input];
+    trace = AdcTrace();
+    trace.random = false;
+    trace.amplitude = static_cast<int32_t>(500 + pick(2500));
+    trace.frequency = frequency;
+    trace.phase = static_cast<uint32_t>(rng_());
+    trace.offset = static_cast<int32_t>(pick(1001)) - 500;
+    trace.noise = static_cast<double>(200 + pick(1500));
+  }
+
+  for (int channel = 0; channel < NumChannels; ++channel) {
+    for (uint32_t frame = 0; frame < NumFrames; ++frame) {
+      const bool enabled = channel == follower_ || chance(15);
+      const uint32_t rule = (enabled ? 1u : 0u) | static_cast<uint32_t>(pick(2)) << 1 |
+                            static_cast<uint32_t>(pick(2 * BitsPerInput)) << 2 |
+                            static_cast<uint32_t>(pick(65536)) << 16;
+      write_reg(RegChannelBase + RegChannelSpan * static_cast<uint32_t>(channel) + RegChRule + 4 * frame,
+                rule);
+    }
+  }
+  write_reg(RegMeasBase + RegMeasDefault, static_cast<uint32_t>(rng_()));
+}
+
+// A reader emits an RDO on its input now and then, followed by a wait of
+// RO_DELAY so that its next RDO finds the input free. Each reader cycles
+// through its own eight bits, so no result goes stale and no two RDOs meet.
+bool RandomTest::readout_slot(int channel, std::vector<uint64_t>* words) {
+  int input = -1;
+  for (int candidate = 0; candidate < NumInputs; ++candidate) {
+    if (reader_[candidate] == channel) input = candidate;
+  }
+  if (input < 0 || !chance(30)) return false;
+  const unsigned bit = BitsPerInput * static_cast<unsigned>(input) + next_bit_[input];
+  next_bit_[input] = (next_bit_[input] + 1) % BitsPerInput;
+  words->push_back(word("rdo", {{"input", input},
+                                {"bit", bit},
+                                {"set", static_cast<int64_t>(pick(NumDiscSets))},
+                                {"window", static_cast<int64_t>(1 + pick(MaxWindow))},
+                                {"silent", chance(50) ? 1 : 0},
+                                {"frame", static_cast<int64_t>(pick(4))}}));
+  words->push_back(word("wait", {{"dur", ro_delay_[input]}}));
+  return true;
+}
+
+// The steered channel tests a bit of a reader on some of its pulses, and
+// now and then one that no RDO writes.
+int64_t RandomTest::conditional_bit(int channel) {
+  if (channel != steered_ || conditionals_ >= MaxConditionals || !chance(35)) return -1;
+  ++conditionals_;
+  const int input = reader_[1] >= 0 && chance(50) ? 1 : 0;
+  return chance(90) ? static_cast<int64_t>(BitsPerInput * static_cast<unsigned>(input) + pick(BitsPerInput))
+                    : static_cast<int64_t>(2 * BitsPerInput + pick(NumResultBits - 2 * BitsPerInput));
+}
+
+// Out-of-range flags, full-scale samples and blips a few cycles ahead
+void RandomTest::readout_traffic() {
+  const int input = static_cast<int>(pick(NumInputs));
+  AdcTrace& trace = bench_.adc[input];
+  const uint64_t here = bench_.cycle();
+  trace.events.erase(std::remove_if(trace.events.begin(), trace.events.end(),
+                                    [&](const AdcEvent& event) { return event.to <= here; }),
+                     trace.events.end());
+  const uint64_t roll = pick(4000);
+  AdcEvent event;
+  event.from = here + 4;
+  if (roll < 40) {
+    event.kind = AdcEvent::Add;
+    event.to = event.from + 1 + pick(12);
+    event.value = static_cast<int32_t>(pick(8001)) - 4000;
+  } else if (roll < 42) {
+    event.kind = AdcEvent::Force;
+    event.to = event.from + 1;
+    event.lanes = static_cast<unsigned>(1 + pick(3));
+    event.value = chance(50) ? 32767 : -32768;
+  } else if (roll < 44) {
+    event.kind = AdcEvent::Oor;
+    event.to = event.from + 1;
+  } else {
+    return;
+  }
+  trace.events.push_back(event);
+}
+
+void RandomTest::readout_checks() {
+  static const uint32_t offsets[] = {RegMeasValid, RegMeasValue, RegMeasInvalid,
+                                     RegMeasPending, RegMeasStale, RegMeasRejected};
+  for (uint32_t offset : offsets) bench_.lite.read(RegMeasBase + offset);
+  for (int input = 0; input < NumInputs; ++input) {
+    bench_.lite.read(RegReadoutBase + RegReadoutSpan * static_cast<uint32_t>(input) + RegRoStatus);
+  }
+  bench_.wait_idle();
+  while (!bench_.shots.empty()) {
+    const ShotRecord& shot = bench_.shots.front();
+    ++shots_;
+    if (shot.value) ++ones_;
+    if (shot.invalid) ++invalids_;
+    bench_.shots.pop_front();
+  }
+}
+
+// =============================================================================
 // Run
 // =============================================================================
 
@@ -190,6 +367,14 @@ void RandomTest::traffic() {
   if (!bench_.lite.idle() || !chance(20)) return;
   const int channel = static_cast<int>(pick(NumChannels));
   const uint32_t base = RegChannelBase + RegChannelSpan * channel;
+  if (readout_ && chance(30)) {
+    static const uint32_t views[] = {RegMeasBase + RegMeasValid, RegMeasBase + RegMeasValue,
+                                     RegMeasBase + RegMeasInvalid, RegMeasBase + RegMeasPending,
+                                     RegReadoutBase + RegRoStatus,
+                                     RegReadoutBase + RegReadoutSpan + RegRoStatus};
+    bench_.lite.read(views[pick(6)]);
+    return;
+  }
   static const uint32_t reads[] = {RegTimebaseBase + RegTimeLo, RegTimebaseBase + RegTimeHi,
                                    RegTimebaseBase + RegChanSummary, RegTriggerBase + RegTrigLevel,
                                    RegGlobalBase + RegScratch, RegGlobalBase + RegId};
@@ -218,6 +403,21 @@ void RandomTest::traffic() {
 }
 
 void RandomTest::start_run() {
+  if (readout_) {
+    // four distinct channels
+    int order[NumChannels];
+    for (int channel = 0; channel < NumChannels; ++channel) order[channel] = channel;
+    for (int index = NumChannels - 1; index > 0; --index) {
+      std::swap(order[index], order[pick(static_cast<uint64_t>(index) + 1)]);
+    }
+    reader_[0] = order[0];
+    reader_[1] = chance(70) ? order[1] : -1;
+    steered_ = order[2];
+    follower_ = order[3];
+    conditionals_ = 0;
+    readout_settings();
+  }
+
   // Programs go to the active bank, and a swap program to the shadow bank of
   // some channels, whose END then takes the swap.
   const size_t segments = 1 + pick(4);
@@ -250,6 +450,7 @@ void RandomTest::start_run() {
 
   // START, immediate or absolute
   uint32_t command = 0xff | (chance(50) ? 1u << 9 : 0);
+  if (readout_ && chance(70)) command |= 3u << 12;
   if (chance(40)) {
     const uint64_t target = bench_.now() + 40 + pick(100);
     write_reg(RegTimebaseBase + RegStartTimeHi, static_cast<uint32_t>(target >> 32));
@@ -265,25 +466,10 @@ void RandomTest::start_run() {
     for (int channel = 0; channel < NumChannels; ++channel) busy |= bench_.model.busy(channel);
     if (!busy && guard > 20) break;
     traffic();
+    if (readout_) readout_traffic();
     bench_.step();
   }
   bench_.wait_idle();
-}
-
-void RandomTest::pop_log() {
-  for (int count = 0; count < 40 && !bench_.stopped(); ++count) {
-    LiteHandle status = bench_.lite.read(RegErrlogBase + RegLogStatus);
-    while (!status->done && !bench_.stopped()) bench_.step();
-    if (bench_.stopped() || (status->rdata & 0x1f) == 0) return;
-    LiteHandle low = bench_.lite.read(RegErrlogBase + RegLogTimeLo, true);
-    LiteHandle high = bench_.lite.read(RegErrlogBase + RegLogTimeHi, true);
-    LiteHandle info = bench_.lite.read(RegErrlogBase + RegLogInfo, true);
-    while (!info->done && !bench_.stopped()) bench_.step();
-    if (bench_.stopped()) return;
-    const uint64_t time = (uint64_t{high->rdata & 0xffff} << 32) | low->rdata;
-    const std::string problem = bench_.model.log_resolve(time, info->rdata);
-    if (!problem.empty()) bench_.fail(problem);
-  }
 }
 
 void RandomTest::finish_checks() {
@@ -299,13 +485,15 @@ void RandomTest::finish_checks() {
   bench_.lite.read(RegTimebaseBase + RegChanSummary);
   bench_.lite.read(RegErrlogBase + RegLogSticky);
   bench_.wait_idle();
-  pop_log();
+  if (readout_) readout_checks();
+  bench_.drain_log();
 }
 
 int RandomTest::run() {
   bench_.count_pulses = true;
   bench_.run(10);
   setup();
+  if (readout_) readout_setup();
   const int runs = chance(50) ? 2 : 1;
   for (int run = 0; run < runs && !bench_.stopped(); ++run) {
     for (bool& flag : conditional_) flag = false;
@@ -315,13 +503,25 @@ int RandomTest::run() {
     finish_checks();
   }
   bench_.run(LOut + 70);
+  if (readout_) {
+    const FeedbackCounts& counts = bench_.model.feedback_counts();
+    printf("readout: %llu results, %llu ones, %llu invalid, %llu decisions on results, %llu on "
+           "defaults, %llu rule steps, %llu rejected, %llu stale\n",
+           static_cast<unsigned long long>(shots_), static_cast<unsigned long long>(ones_),
+           static_cast<unsigned long long>(invalids_),
+           static_cast<unsigned long long>(counts.decisions_on_result),
+           static_cast<unsigned long long>(counts.decisions_on_default),
+           static_cast<unsigned long long>(counts.rule_steps),
+           static_cast<unsigned long long>(counts.rejected),
+           static_cast<unsigned long long>(counts.stale));
+  }
   return bench_.failed() ? 1 : 0;
 }
 
 }  // namespace
 
-int run_random(Bench* bench) {
-  RandomTest test(bench);
+int run_random(Bench* bench, bool readout) {
+  RandomTest test(bench, readout);
   return test.run();
 }
 

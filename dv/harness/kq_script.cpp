@@ -133,6 +133,8 @@ class Runner {
   void do_trig(const Line& line);
   void do_log(const Line& line);
   void do_armrace(const Line& line);
+  void do_adc(const Line& line);
+  void do_shot(const Line& line);
   void do_state(const Line& line);
   void do_settle(const Line& line);
   void check_resp(const std::string& what, unsigned seen, const Line& line);
@@ -477,8 +479,13 @@ void Runner::do_prog(const Line& line, size_t* index, const std::vector<Line>& l
 }
 
 void Runner::do_env(const Line& line) {
-  allow(line, {"at", "values", "len", "shape", "amp", "from", "to", "cycles", "value"});
+  allow(line, {"at", "values", "len", "shape", "amp", "from", "to", "cycles", "value", "input"});
   const int64_t at = key(line, "at", 0);
+  const bool weights = line.words[0] == "weights";
+  if (weights && !has(line, "input")) {
+    error("weights takes input=");
+    return;
+  }
   std::vector<int64_t> samples;
   if (has(line, "values")) {
     std::stringstream stream(line.keys.at("values"));
@@ -525,7 +532,9 @@ void Runner::do_env(const Line& line) {
     words[word] |= uint64_t{static_cast<uint16_t>(samples[index])} << (16 * lane);
     strobes[word] |= 3u << (2 * lane);
   }
-  loader_.load(MemEnvBase + static_cast<uint32_t>(first_word * 8), words, strobes);
+  const uint32_t base = weights ? MemWeightBase + MemWeightSpan * static_cast<uint32_t>(key(line, "input", 0))
+                                : MemEnvBase;
+  loader_.load(base + static_cast<uint32_t>(first_word * 8), words, strobes);
 }
 
 void Runner::do_desc(const Line& line) {
@@ -622,6 +631,91 @@ void Runner::do_armrace(const Line& line) {
   }
   printf("armrace: beat %s, arm %lld cycles after it\n", beat->resp == RespOkay ? "written" : "refused",
          static_cast<long long>(achieved));
+}
+
+// adc N random | tone [amp= freq= phase= noise= offset= ref=] | add | force | oor
+// | clear. Events take at= (time base), len= (cycles) and lanes= (mask).
+void Runner::do_adc(const Line& line) {
+  allow(line, {"amp", "freq", "phase", "noise", "offset", "ref", "at", "len", "lanes", "value"});
+  if (line.words.size() != 3) {
+    error("adc takes an input and a kind");
+    return;
+  }
+  const int64_t input = value(line.words[1]);
+  if (input < 0 || input >= NumInputs) {
+    error("adc input out of range");
+    return;
+  }
+  AdcTrace& trace = bench_->adc[input];
+  const std::string kind = line.words[2];
+  if (kind == "random") {
+    trace = AdcTrace();
+  } else if (kind == "tone") {
+    trace.random = false;
+    trace.amplitude = static_cast<int32_t>(key(line, "amp", 0));
+    trace.frequency = static_cast<uint32_t>(key(line, "freq", 0));
+    trace.phase = static_cast<uint32_t>(key(line, "phase", 0));
+    trace.noise = static_cast<double>(key(line, "noise", 0));
+    trace.offset = static_cast<int32_t>(key(line, "offset", 0));
+    trace.reference = has(line, "ref") ? bench_->model.cycle_at_time(
+                                             static_cast<uint64_t>(key(line, "ref", 0)) & TimeMask)
+                                       : 0;
+  } else if (kind == "clear") {
+    trace.events.clear();
+  } else if (kind == "add" || kind == "force" || kind == "oor") {
+    if (trace.random) {
+      error("adc events need a tone trace");
+      return;
+    }
+    const uint64_t at = static_cast<uint64_t>(key(line, "at", 0)) & TimeMask;
+    if (((at - bench_->now()) & TimeMask) > (uint64_t{1} << 40)) {
+      error("adc event time " + std::to_string(at) + " has passed");
+      return;
+    }
+    AdcEvent event;
+    event.kind = kind == "add" ? AdcEvent::Add : (kind == "force" ? AdcEvent::Force : AdcEvent::Oor);
+    event.from = bench_->model.cycle_at_time(at);
+    event.to = event.from + static_cast<uint64_t>(key(line, "len", 1));
+    event.lanes = static_cast<unsigned>(key(line, "lanes", 3)) & 3;
+    event.value = static_cast<int32_t>(key(line, "value", 32767));
+    trace.events.push_back(event);
+  } else {
+    error("unknown adc kind " + kind);
+  }
+}
+
+// Claims the model's next result and checks the fields given, so a test
+// shows that its stimulus gives the outcome it was written for. name= keeps
+// the discriminator value for later lines.
+void Runner::do_shot(const Line& line) {
+  allow(line, {"input", "bit", "value", "invalid", "rejected", "last", "wait", "name"});
+  if (!line.words.empty() && line.words.size() == 2 && line.words[1] == "none") {
+    if (!bench_->shots.empty()) error("the model holds an unclaimed result");
+    return;
+  }
+  const uint64_t limit = bench_->cycle() + static_cast<uint64_t>(key(line, "wait", 2000));
+  while (bench_->shots.empty() && !bench_->stopped() && bench_->cycle() < limit) bench_->step();
+  if (bench_->stopped()) return;
+  if (bench_->shots.empty()) {
+    error("no result from the model");
+    return;
+  }
+  const ShotRecord shot = bench_->shots.front();
+  bench_->shots.pop_front();
+  const std::string seen = "result input " + std::to_string(shot.input) + " bit " +
+                           std::to_string(shot.bit) + " value " + std::to_string(shot.value) +
+                           " invalid " + std::to_string(shot.invalid) + " rejected " +
+                           std::to_string(shot.rejected) + " last " +
+                           std::to_string(bench_->model.time_of_cycle(shot.last_cycle));
+  auto differs = [&](const char* name, int64_t actual) {
+    return has(line, name) && key(line, name, 0) != actual;
+  };
+  if (differs("input", shot.input) || differs("bit", shot.bit) || differs("value", shot.value) ||
+      differs("invalid", shot.invalid) || differs("rejected", shot.rejected) ||
+      differs("last", static_cast<int64_t>(bench_->model.time_of_cycle(shot.last_cycle)))) {
+    error("model " + seen + " differs from the test");
+  }
+  if (has(line, "name")) symbols_[line.keys.at("name")] = shot.decision;
 }
 
 // The second access must be presented diff cycles after the first was
@@ -746,7 +840,7 @@ void Runner::command(const Line& line, size_t* index, const std::vector<Line>& l
     do_state(line);
   } else if (verb == "prog") {
     do_prog(line, index, lines);
-  } else if (verb == "env") {
+  } else if (verb == "env" || verb == "weights") {
     do_env(line);
   } else if (verb == "desc") {
     do_desc(line);
@@ -783,6 +877,10 @@ void Runner::command(const Line& line, size_t* index, const std::vector<Line>& l
     do_align(line);
   } else if (verb == "logdrain") {
     do_logdrain();
+  } else if (verb == "adc") {
+    do_adc(line);
+  } else if (verb == "shot") {
+    do_shot(line);
   } else if (verb == "armrace") {
     do_armrace(line);
   } else if (verb == "settle") {

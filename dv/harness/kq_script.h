@@ -29,6 +29,7 @@ class Loader {
 };
 
 int run_script(Bench* bench, const std::string& path);
-int run_random(Bench* bench);
+int run_random(Bench* bench, bool readout);
+int run_latency(Bench* bench);
 
 }  // namespace kq

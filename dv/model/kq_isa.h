@@ -23,10 +23,13 @@ constexpr int Lanes = 4;
 constexpr int AdcLanes = 2;
 constexpr int NumErrSources = 16;
 constexpr int LogDepth = 16;
+constexpr int NumResultBits = 32;
+constexpr int NumDiscSets = 4;
 
 constexpr int ProgDepth = 1024;
 constexpr int EnvDepth = 16384;
 constexpr int NumEnvIds = 64;
+constexpr int WeightDepth = 4096;
 
 constexpr int LOut = 19;
 constexpr int LResult = 10;
@@ -42,6 +45,7 @@ constexpr int MinRoDelay = 4;
 constexpr uint64_t TimeMask = (uint64_t{1} << 48) - 1;
 constexpr uint32_t DefaultTimeout = 0x01000000;
 constexpr int32_t FlatEnvelope = 32768;
+constexpr int ReadoutResetCycles = 16;
 
 // =============================================================================
 // Encodings
@@ -137,6 +141,9 @@ constexpr uint32_t RegErrlogBase = 0x0300;
 constexpr uint32_t RegEnvBase = 0x0400;
 constexpr uint32_t RegChannelBase = 0x1000;
 constexpr uint32_t RegChannelSpan = 0x0100;
+constexpr uint32_t RegReadoutBase = 0x2000;
+constexpr uint32_t RegReadoutSpan = 0x0100;
+constexpr uint32_t RegMeasBase = 0x3000;
 
 constexpr uint32_t RegId = 0x00;
 constexpr uint32_t RegVersion = 0x04;
@@ -176,6 +183,30 @@ constexpr uint32_t RegChViolation = 0x18;
 constexpr uint32_t RegChClipI = 0x1c;
 constexpr uint32_t RegChClipQ = 0x20;
 constexpr uint32_t RegChPc = 0x24;
+constexpr uint32_t RegChRule = 0x40;
+
+// readout input block
+constexpr uint32_t RegRoMode = 0x00;
+constexpr uint32_t RegRoDelay = 0x04;
+constexpr uint32_t RegRoNcoFreq = 0x08;
+constexpr uint32_t RegRoStatus = 0x0c;
+constexpr uint32_t RegRoCmd = 0x10;
+constexpr uint32_t RegRoSetBase = 0x40;
+constexpr uint32_t RegRoSetSpan = 0x20;
+constexpr uint32_t RegRoRotation = 0x00;
+constexpr uint32_t RegRoThreshold = 0x04;
+constexpr uint32_t RegRoShift = 0x08;
+constexpr uint32_t RegRoWeight = 0x0c;
+constexpr uint32_t RegRoCharge = 0x10;
+
+// measurement block
+constexpr uint32_t RegMeasDefault = 0x00;
+constexpr uint32_t RegMeasValid = 0x04;
+constexpr uint32_t RegMeasValue = 0x08;
+constexpr uint32_t RegMeasInvalid = 0x0c;
+constexpr uint32_t RegMeasPending = 0x10;
+constexpr uint32_t RegMeasStale = 0x14;
+constexpr uint32_t RegMeasRejected = 0x18;
 
 // =============================================================================
 // Memory map
@@ -188,6 +219,8 @@ constexpr uint32_t MemEnvBase = 0x20000;
 constexpr uint32_t MemEnvSpan = 0x08000;
 constexpr uint32_t MemDescBase = 0x28000;
 constexpr uint32_t MemDescSpan = 0x00200;
+constexpr uint32_t MemWeightBase = 0x30000;
+constexpr uint32_t MemWeightSpan = 0x02000;
 constexpr uint32_t MemAddrMask = 0xfffff;
 
 // =============================================================================

@@ -118,6 +118,7 @@ void Model::reset_state() {
   }
   for (uint32_t& add : glitch_add_) add = 0;
   irq_ = false;
+  readout_reset_state();
 }
 
 // =============================================================================
@@ -168,8 +169,14 @@ void Model::begin_cycle() {
   }
   for (const PendingWrite& write : due) apply_write(write);
 
-  // run control
+  // run control, with conditionals decided once the RDOs of the cycle have
+  // set their pending flags and the results of the cycle are delivered
   for (int channel = 0; channel < NumChannels; ++channel) channel_issue(channel);
+  readout_issue();
+  readout_clear();
+  deliver_results();
+  for (int channel = 0; channel < NumChannels; ++channel) decide(channel);
+  apply_rules();
   for (int channel = 0; channel < NumChannels; ++channel) resolve_sync(channel);
   resolve_barriers();
   resolve_stops();
@@ -196,6 +203,7 @@ void Model::begin_cycle() {
 
   for (int channel = 0; channel < NumChannels; ++channel) status_before_[channel] = status_word(channel);
   summary_before_ = summary_word();
+  readout_views(view_before_, ro_status_before_);
 }
 
 void Model::end_cycle(bool rst_n, unsigned trig) {
@@ -227,6 +235,8 @@ void Model::end_cycle(bool rst_n, unsigned trig) {
     state.sync2 = state.sync1;
     state.sync1 = ((trig >> trigger) & 1) != 0;
   }
+
+  readout_end();
 
   // frames advance in every cycle
   for (Channel& state : channels_) {
@@ -290,6 +300,15 @@ bool Model::start_command(uint32_t command) {
     }
     delay = difference;
   }
+
+  const unsigned ro_clear = (command >> 12) & 3;
+  for (int input = 0; input < NumInputs; ++input) {
+    if (((ro_clear >> input) & 1) && inputs_[input].window.active) {
+      log_event(SrcTimebase, ErrStartRoClear, mask);
+      return false;
+    }
+  }
+  if (ro_clear != 0) ro_clears_.emplace_back(accept_cycle + delay, ro_clear);
 
   for (int channel = 0; channel < NumChannels; ++channel) {
     if (!((mask >> channel) & 1)) continue;
@@ -432,47 +451,23 @@ void Model::execute(int channel, uint64_t word) {
     case OpStap:
     case OpRdo: {
       const uint64_t duration = opcode == OpRdo ? field(word, 31, 0) : field(word, 43, 28);
-
-      // Every conditional is late in this release and takes default bit 0.
-      if (pulse && cond != 0) {
-        log_event(static_cast<unsigned>(channel), ErrCondLate, bit | (address << 5));
-        violation_set_[channel] |= 1;
-        if (cond == 1) {
-          state.next_start = now + duration;
-          ++state.pc;
-          return;
-        }
-      }
-
-      const unsigned frame = static_cast<unsigned>(field(word, 58, 57));
-      Frame& target = state.frames[frame];
-      state.frame = frame;
-      if (opcode == OpSta) state.amp = static_cast<int32_t>(sign_extend(field(word, 15, 0), 16));
-      if (opcode == OpStf) target.inc = static_cast<uint32_t>(field(word, 27, 0) << 4);
-      if (opcode == OpStp) {
-        const uint32_t phase = static_cast<uint32_t>(field(word, 15, 0) << 16);
-        target.off = field(word, 16, 16) ? target.off + phase : phase;
-      }
-      if (opcode == OpStap) {
-        state.amp = static_cast<int32_t>(sign_extend(field(word, 27, 14), 14) * 4);
-        target.off = static_cast<uint32_t>(field(word, 13, 0) << 18);
-      }
-
-      if (field(word, 59, 59)) {
-        state.on = false;
-      } else {
-        state.on = true;
-        state.env_flat = env == 0;
-        if (env != 0) state.env = descriptor(env);
-        if (env != 0 && !envelope_known(state.env)) {
-          errors_.push_back("channel " + std::to_string(channel) + " plays envelope " +
-                            std::to_string(env) + " over samples that hold no known value");
-        }
-        state.env_restart = now;
-        pulses_.push_back({channel, now, state.skew});
-      }
       state.next_start = now + duration;
       ++state.pc;
+      if (pulse && cond != 0) {
+        state.deferred = true;
+        state.deferred_word = word;
+        state.deferred_addr = address;
+        return;
+      }
+      if (opcode == OpRdo) {
+        RdoRequest& request = rdo_requests_[channel];
+        request.valid = true;
+        request.input = static_cast<unsigned>(field(word, 43, 43));
+        request.bit = bit;
+        request.set = static_cast<unsigned>(field(word, 42, 41));
+        request.window = duration;
+      }
+      execute_pulse(channel, word);
       return;
     }
 
@@ -514,6 +509,42 @@ void Model::execute(int channel, uint64_t word) {
     default:
       return;
   }
+}
+
+// Parameters, frame, on state and envelope of a pulse that is taken
+void Model::execute_pulse(int channel, uint64_t word) {
+  Channel& state = channels_[channel];
+  const unsigned opcode = static_cast<unsigned>(field(word, 63, 60));
+  const unsigned env = static_cast<unsigned>(field(word, 49, 44));
+  const uint64_t now = cycle_;
+
+  const unsigned frame = static_cast<unsigned>(field(word, 58, 57));
+  Frame& target = state.frames[frame];
+  state.frame = frame;
+  if (opcode == OpSta) state.amp = static_cast<int32_t>(sign_extend(field(word, 15, 0), 16));
+  if (opcode == OpStf) target.inc = static_cast<uint32_t>(field(word, 27, 0) << 4);
+  if (opcode == OpStp) {
+    const uint32_t phase = static_cast<uint32_t>(field(word, 15, 0) << 16);
+    target.off = field(word, 16, 16) ? target.off + phase : phase;
+  }
+  if (opcode == OpStap) {
+    state.amp = static_cast<int32_t>(sign_extend(field(word, 27, 14), 14) * 4);
+    target.off = static_cast<uint32_t>(field(word, 13, 0) << 18);
+  }
+
+  if (field(word, 59, 59)) {
+    state.on = false;
+    return;
+  }
+  state.on = true;
+  state.env_flat = env == 0;
+  if (env != 0) state.env = descriptor(env);
+  if (env != 0 && !envelope_known(state.env)) {
+    errors_.push_back("channel " + std::to_string(channel) + " plays envelope " +
+                      std::to_string(env) + " over samples that hold no known value");
+  }
+  state.env_restart = now;
+  pulses_.push_back({channel, now, state.skew});
 }
 
 void Model::resolve_sync(int channel) {

@@ -35,7 +35,22 @@ struct LogRecord {
   uint64_t time_high = 0;
   unsigned source = 0;
   unsigned code = 0;
+  unsigned alt_code = 0;  // a second code that is also correct, 0 for none
   unsigned detail = 0;
+};
+
+// One result as handed to the outcome register
+struct ShotRecord {
+  int input;
+  unsigned bit;
+  uint64_t last_cycle;  // cycle W of the last ADC sample, or the write for a rejection
+  uint64_t deliver_cycle;
+  bool value;
+  bool invalid;
+  bool rejected;
+  int64_t sum_i;
+  int64_t sum_q;
+  int64_t decision;  // rounded discriminator value, or the filtered peak for charge sensing
 };
 
 struct PulseRecord {
@@ -60,6 +75,15 @@ struct Descriptor {
   uint32_t stretch;  // 1 to 16
 };
 
+// Totals of the feedback path, for test summaries
+struct FeedbackCounts {
+  uint64_t decisions_on_result = 0;
+  uint64_t decisions_on_default = 0;
+  uint64_t rule_steps = 0;
+  uint64_t stale = 0;
+  uint64_t rejected = 0;
+};
+
 // =============================================================================
 // Model
 // =============================================================================
@@ -75,6 +99,9 @@ class Model {
   uint64_t cycle() const { return cycle_; }
   uint64_t time_base() const { return time_; }
   bool in_reset() const { return in_reset_; }
+
+  // ADC samples and out-of-range flag presented in the current cycle
+  void adc_input(int input, int16_t lane0, int16_t lane1, bool oor);
 
   // Outputs of the current cycle
   int32_t dac_i(int channel, int lane) const { return dac_i_[channel][lane]; }
@@ -99,6 +126,9 @@ class Model {
   bool busy(int channel) const;
   unsigned active_bank(int channel) const { return channels_[channel].bank; }
   std::vector<PulseRecord> take_pulses();
+  std::vector<ShotRecord> take_shots();
+  const FeedbackCounts& feedback_counts() const { return counts_; }
+  uint64_t time_of_cycle(uint64_t cycle) const { return time_at(cycle); }
   std::vector<std::string> take_errors();
   std::vector<std::string> take_notes();
   void set_trace(bool trace) { trace_ = trace; }
@@ -169,6 +199,14 @@ class Model {
     int32_t level = 0;
     Frame frames[NumFrames];
 
+    // feedback rules, one per frame
+    uint32_t rules[NumFrames] = {};
+
+    // conditional waiting for the outcome register of this cycle
+    bool deferred = false;
+    uint64_t deferred_word = 0;
+    unsigned deferred_addr = 0;
+
     // envelope
     bool env_flat = true;
     Descriptor env{0, 1, 1};
@@ -177,6 +215,69 @@ class Model {
     // sample history, indexed by 4 * cycle + lane
     std::vector<Sample> history;
     uint64_t history_from = 0;
+  };
+
+  // readout input and its window
+  struct DiscSet {
+    uint32_t rotation = 0x7fff;
+    uint32_t threshold = 0;
+    uint32_t shift = 0;
+    uint32_t weight = 0;
+    uint32_t charge = 0;
+  };
+
+  struct Window {
+    bool active = false;
+    uint64_t start = 0;
+    uint64_t open = 0;
+    uint64_t last = 0;
+    unsigned bit = 0;
+    uint64_t tag = 0;
+    bool charge = false;
+    DiscSet set;
+    bool invalid = false;
+    int64_t sum_i = 0;
+    int64_t sum_q = 0;
+    uint64_t samples = 0;
+    std::deque<int32_t> recent;
+    int64_t moving = 0;
+    uint32_t run = 0;
+    bool blip = false;
+    int64_t peak = 0;
+    bool unknown = false;  // read a weight that holds no known value
+  };
+
+  struct Input {
+    unsigned mode = 0;
+    bool update = false;
+    unsigned ro_delay = MinRoDelay;
+    uint32_t nco_freq = 0;
+    DiscSet sets[NumDiscSets];
+    uint32_t racc = 0;
+    uint64_t reset_end = 0;  // first cycle out of readout reset
+    Window window;
+    int16_t adc[AdcLanes] = {};
+    bool oor = false;
+  };
+
+  // outcome register bit, as delivered to the channels
+  struct OutcomeBit {
+    bool valid = false;
+    bool value = false;
+    bool invalid = false;
+    bool pending = false;
+    bool unknown = false;  // value and invalid flag come from unknown weights
+    uint64_t tag = 0;
+  };
+
+  struct Result {
+    uint64_t write_cycle;
+    uint64_t deliver_cycle;
+    unsigned bit;
+    uint64_t tag;
+    bool value;
+    bool invalid;
+    bool unknown;
   };
 
   struct Trigger {
@@ -253,6 +354,25 @@ class Model {
   void resolve_barriers();
   void resolve_stops();
   void compute_samples(int channel);
+  void execute_pulse(int channel, uint64_t word);
+
+  // readout and measurement
+  void readout_reset_state();
+  void readout_clear();
+  void readout_issue();
+  void readout_end();
+  void readout_sample(int input, int lane, int16_t sample);
+  void readout_finish(int input);
+  void deliver_results();
+  void decide(int channel);
+  void apply_rules();
+  bool readout_write(uint32_t address, uint32_t data, RegResult* result);
+  uint32_t readout_read(uint32_t address, RegResult* result);
+  void readout_views(uint32_t views[4], uint32_t status[NumInputs]) const;
+  bool readout_mapped(uint32_t address) const;
+  void post_result(unsigned bit, uint64_t tag, uint64_t write_cycle, bool value, bool invalid,
+                   bool unknown = false);
+  uint32_t unknown_bits() const;
   void compute_outputs();
   void record_locks();
   uint32_t status_word(int channel) const;
@@ -268,10 +388,11 @@ class Model {
   uint64_t time_at(uint64_t cycle) const { return (time_ + cycle - cycle_) & TimeMask; }
 
   // memory
-  enum Region { RegionNone, RegionProg, RegionEnv, RegionDesc };
+  enum Region { RegionNone, RegionProg, RegionEnv, RegionDesc, RegionWeight };
   Region decode_memory(uint32_t address, int* channel, int* bank) const;
   unsigned lock_bit(uint32_t address) const;
   unsigned lock_mask_now() const;
+  void log_refusal(uint32_t address, uint64_t from);
   int lock_over(unsigned bit, uint64_t from, uint64_t to) const;
   uint64_t memory_word(uint32_t address) const;
   uint64_t merge_word(uint32_t address, uint64_t old_word, uint64_t data, unsigned strobe) const;
@@ -304,6 +425,31 @@ class Model {
   std::array<std::array<std::array<uint64_t, ProgDepth>, 2>, NumChannels> prog_{};
   std::array<int16_t, EnvDepth> env_{};
   std::array<uint64_t, NumEnvIds> desc_{};
+  std::array<std::array<int16_t, WeightDepth>, NumInputs> weights_{};
+
+  // readout, outcome register and feedback
+  std::array<Input, NumInputs> inputs_;
+  std::array<OutcomeBit, NumResultBits> bits_;
+  uint32_t view_before_[4] = {};
+  uint32_t ro_status_before_[NumInputs] = {};
+  uint32_t default_bits_ = 0;
+  uint32_t stale_count_ = 0;
+  uint32_t rejected_count_ = 0;
+  uint64_t next_tag_ = 1;
+  std::vector<Result> results_in_flight_;
+  std::vector<ShotRecord> shots_;
+  FeedbackCounts counts_;
+  uint32_t rule_steps_[NumChannels][NumFrames] = {};
+  std::vector<std::pair<uint64_t, unsigned>> ro_clears_;  // cycle and input mask
+
+  struct RdoRequest {
+    bool valid = false;
+    unsigned input = 0;
+    unsigned bit = 0;
+    unsigned set = 0;
+    uint64_t window = 0;
+  };
+  std::array<RdoRequest, NumChannels> rdo_requests_{};
   // Bytes of each memory word that hold a value the model knows. Memories
   // are not reset, so every word starts unknown.
   std::vector<uint8_t> known_;

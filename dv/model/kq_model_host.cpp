@@ -15,6 +15,10 @@ constexpr uint64_t DescFieldMask = 0x0000000f7fff3fffull;
 constexpr size_t LockHistory = 16384;
 constexpr size_t LogMatchDepth = 8;
 
+// lock history bits of the weight memories, one per input
+constexpr unsigned WeightLockBit = 17;
+constexpr unsigned WeightResetBit = 19;
+
 std::string hex(uint64_t value) {
   char text[24];
   snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
@@ -54,6 +58,7 @@ bool Model::reg_result(int ticket, RegResult* result) {
 
 bool Model::register_mapped(uint32_t address) const {
   const uint32_t offset = address & 0xff;
+  if (readout_mapped(address)) return true;
   switch (address & 0xff00) {
     case RegGlobalBase:
       return offset <= RegScratch;
@@ -90,6 +95,8 @@ void Model::apply_write(const PendingWrite& write) {
     result.resp = RespDecerr;
   } else if (write.strobe != 0xf) {
     refuse(ErrRegValue);
+  } else if (readout_mapped(address)) {
+    readout_write(address, data, &result);
   } else if ((address & 0xff00) == RegGlobalBase) {
     if (offset == RegScratch) scratch_ = data;
   } else if ((address & 0xff00) == RegTimebaseBase) {
@@ -216,6 +223,7 @@ uint32_t Model::read_register(uint32_t address, bool log_probe, RegResult* resul
     result->care = 0;
     return 0;
   }
+  if (readout_mapped(address)) return readout_read(address, result);
 
   switch (address & 0xff00) {
     case RegGlobalBase:
@@ -420,7 +428,8 @@ std::string Model::log_resolve(uint64_t time, uint32_t info) {
   const size_t depth = std::min(log_fifo_.size(), LogMatchDepth);
   for (size_t index = 0; index < depth; ++index) {
     const LogRecord& record = log_fifo_[index];
-    if (record.source == source && record.code == code && record.detail == detail &&
+    const bool code_ok = record.code == code || (record.alt_code != 0 && record.alt_code == code);
+    if (record.source == source && code_ok && record.detail == detail &&
         time >= record.time_low && time <= record.time_high) {
       log_fifo_.erase(log_fifo_.begin() + static_cast<long>(index));
       return "";
@@ -453,6 +462,10 @@ Model::Region Model::decode_memory(uint32_t address, int* channel, int* bank) co
   }
   if (address < MemEnvBase + MemEnvSpan) return RegionEnv;
   if (address >= MemDescBase && address < MemDescBase + MemDescSpan) return RegionDesc;
+  if (address >= MemWeightBase && address < MemWeightBase + NumInputs * MemWeightSpan) {
+    *channel = static_cast<int>((address - MemWeightBase) / MemWeightSpan);
+    return RegionWeight;
+  }
   return RegionNone;
 }
 
@@ -461,6 +474,7 @@ unsigned Model::lock_bit(uint32_t address) const {
   int bank = 0;
   const Region region = decode_memory(address, &channel, &bank);
   if (region == RegionProg) return static_cast<unsigned>(2 * channel + bank);
+  if (region == RegionWeight) return WeightLockBit + static_cast<unsigned>(channel);
   return 2 * NumChannels;
 }
 
@@ -477,6 +491,11 @@ unsigned Model::lock_mask_now() const {
     }
   }
   if (any_busy) mask |= 1u << (2 * NumChannels);
+  for (int input = 0; input < NumInputs; ++input) {
+    const bool in_reset = cycle_ < inputs_[input].reset_end;
+    if (!inputs_[input].update || in_reset) mask |= 1u << (WeightLockBit + input);
+    if (in_reset) mask |= 1u << (WeightResetBit + input);
+  }
   return mask;
 }
 
@@ -528,6 +547,14 @@ uint64_t Model::memory_word(uint32_t address) const {
       const uint32_t entry = (address - MemDescBase) / 8;
       return entry == 0 ? 0 : desc_[entry];
     }
+    case RegionWeight: {
+      const uint32_t first = ((address - MemWeightBase) % MemWeightSpan / 8) * 4;
+      uint64_t word = 0;
+      for (int index = 0; index < 4; ++index) {
+        word |= uint64_t{static_cast<uint16_t>(weights_[channel][first + index])} << (16 * index);
+      }
+      return word;
+    }
     default:
       return 0;
   }
@@ -569,6 +596,13 @@ void Model::store_word(uint32_t address, uint64_t word) {
     case RegionDesc: {
       const uint32_t entry = (address - MemDescBase) / 8;
       if (entry != 0) desc_[entry] = word & DescFieldMask;
+      break;
+    }
+    case RegionWeight: {
+      const uint32_t first = ((address - MemWeightBase) % MemWeightSpan / 8) * 4;
+      for (int index = 0; index < 4; ++index) {
+        weights_[channel][first + index] = static_cast<int16_t>(word >> (16 * index));
+      }
       break;
     }
     default:
@@ -675,7 +709,7 @@ MemCheck Model::mem_b(int handle, unsigned dut_resp) {
   for (size_t beat = 0; beat < entry.beats.size(); ++beat) {
     const WriteBeat& item = entry.beats[beat];
     if (outcome[beat] == Refused && !bad_burst) {
-      log_event(SrcHostMem, ErrMemLocked, item.address >> 4, time_at(item.w_cycle), time_);
+      log_refusal(item.address, item.w_cycle);
     }
     if (outcome[beat] != Allowed) continue;
     const uint64_t before = memory_word(item.address);
@@ -735,10 +769,17 @@ MemCheck Model::mem_r(int handle, unsigned beat, unsigned dut_resp, uint64_t dut
     check.resp = RespDecerr;
     if (!decide && dut_resp != RespDecerr) check.problem = where + "expected DECERR";
   } else {
-    const int lock = lock_over(lock_bit(address), entry.ar_cycle, cycle_);
+    int lock = lock_over(lock_bit(address), entry.ar_cycle, cycle_);
+    // A weight read outside host-update mode may be served or refused, and
+    // one in a readout reset is refused.
+    if (decode_memory(address, &channel, &bank) == RegionWeight) {
+      const int reset = lock_over(WeightResetBit + static_cast<unsigned>(channel), entry.ar_cycle, cycle_);
+      lock = reset == 1 ? 1 : (reset == -1 || lock != 0 ? -1 : 0);
+      if (decide && lock == -1) lock = 0;
+    }
     const bool refused = lock == 1 || (lock == -1 && dut_resp == RespSlverr);
     if (refused) {
-      log_event(SrcHostMem, ErrMemLocked, address >> 4, time_at(entry.ar_cycle), time_);
+      log_refusal(address, entry.ar_cycle);
       check.resp = RespSlverr;
       if (!decide && (dut_resp != RespSlverr || dut_data != 0)) {
         check.problem = where + "expected SLVERR with zero data for a locked memory";
@@ -789,6 +830,25 @@ MemCheck Model::mem_r(int handle, unsigned beat, unsigned dut_resp, uint64_t dut
     prune_landed();
   }
   return check;
+}
+
+// Weight accesses refused during a readout reset log SOFT_RESET, and one
+// that meets the start or end of the reset may log either code.
+void Model::log_refusal(uint32_t address, uint64_t from) {
+  LogRecord record;
+  record.time_low = time_at(from);
+  record.time_high = time_;
+  record.source = SrcHostMem;
+  record.code = ErrMemLocked;
+  record.detail = (address >> 4) & 0xffff;
+  int input = 0;
+  int bank = 0;
+  if (decode_memory(address, &input, &bank) == RegionWeight) {
+    const int reset = lock_over(WeightResetBit + static_cast<unsigned>(input), from, cycle_);
+    if (reset != 0) record.code = ErrSoftReset;
+    if (reset == -1) record.alt_code = ErrMemLocked;
+  }
+  log_events_.push_back(record);
 }
 
 void Model::forget(uint32_t address, unsigned strobe) {

@@ -42,6 +42,7 @@ class Driver {
   void step(int cycles = 1) {
     for (int cycle = 0; cycle < cycles; ++cycle) {
       for (const std::string& error : model.take_errors()) check(false, "model: " + error);
+      for (int input = 0; input < NumInputs; ++input) model.adc_input(input, adc, adc, false);
       model.end_cycle(true, trig);
       model.begin_cycle();
     }
@@ -81,6 +82,7 @@ class Driver {
 
   Model model;
   unsigned trig = 0;
+  int16_t adc = 0;
 };
 
 uint64_t assemble_line(const std::string& mnemonic, const AsmFields& fields) {
@@ -220,6 +222,36 @@ void check_sync_timing() {
   check(seen == edge + LSync + LOut, "SYNC resumes at E + L_SYNC");
 }
 
+// An RDO's bit is pending from its start cycle and delivered in W + L_RESULT,
+// when a conditional starting in that cycle uses it.
+void check_result_timing() {
+  Driver driver;
+  driver.adc = 1000;
+  driver.write(RegReadoutBase + RegRoMode, 1);
+  driver.write(RegReadoutBase + RegRoSetBase + RegRoCharge, 0x00010000);
+  const int window = 6;
+  const int last = 1 + MinRoDelay + window - 1;
+  driver.program(0, 0,
+                 {assemble_line("wait", {{"dur", 1}}),
+                  assemble_line("rdo", {{"bit", 2}, {"window", window}, {"silent", 1}}),
+                  assemble_line("wait", {{"dur", 30}}), assemble_line("end", {})});
+  driver.program(1, 0,
+                 {assemble_line("wait", {{"dur", last + LResult}}),
+                  assemble_line("sta", {{"amp", 100}, {"cond", 1}, {"bit", 2}, {"dur", 4}}),
+                  assemble_line("end", {})});
+  const uint64_t start = driver.write(RegTimebaseBase + RegStartCmd, 0x003) + LStart;
+  const uint32_t pending = RegMeasBase + RegMeasPending;
+  while (driver.model.time_base() < start + 1) driver.step();
+  check(driver.read(pending) == 4, "bit pending from the RDO's start cycle");
+  while (driver.model.time_base() < start + last + LResult - 2) driver.step();
+  check(driver.read(RegMeasBase + RegMeasValid) == 0, "bit not valid before W + L_RESULT");
+  while (driver.model.time_base() < start + last + LResult + 2) driver.step();
+  check(driver.read(RegMeasBase + RegMeasValue) == 4, "bit delivered with value 1");
+  while (driver.model.busy(0) || driver.model.busy(1)) driver.step();
+  check(driver.read(RegChannelBase + RegChannelSpan + RegChViolation) == 0,
+        "a conditional at W + L_RESULT uses the result");
+}
+
 }  // namespace
 
 int main() {
@@ -230,6 +262,7 @@ int main() {
   check_slew_ramp();
   check_absolute_start();
   check_sync_timing();
+  check_result_timing();
   printf("%s model self-test: %d checks, %d failed\n", failures ? "FAIL" : "PASS", checks, failures);
   return failures ? 1 : 0;
 }

@@ -517,10 +517,10 @@ class Reference:
         self.clears.append(cycle)
 
     def clear_hits(self, window):
-        # The clear acts in the cycle after its pulse, and a window accepted in
-        # that cycle is already scheduled.
+        # The clear acts in the cycle after its pulse. A window accepted in
+        # that same cycle opens on the cleared phase and is left valid.
         for cycle in self.clears:
-            if window.start <= cycle + 1 <= window.end:
+            if window.start < cycle + 1 <= window.end:
                 window.cleared = True
                 self.errors[cycle + 2] = (ERR_RDO_CLEAR, self.input_index)
 

@@ -1,0 +1,157 @@
+// =============================================================================
+// kq_latency.cpp : feedback, output and result latencies
+// =============================================================================
+
+#include <cstdio>
+
+#include "kq_script.h"
+
+namespace kq {
+
+namespace {
+
+constexpr int FeedbackTarget = 32;
+constexpr unsigned ResultBit = 7;
+constexpr int Window = 8;
+constexpr int64_t Level = 12000;
+constexpr uint64_t ScanCycles = 200;
+
+class LatencyTest {
+ public:
+  explicit LatencyTest(Bench* bench) : bench_(*bench), loader_(bench) {}
+  int run();
+
+ private:
+  uint64_t word(const std::string& mnemonic, const AsmFields& fields);
+  void write_reg(uint32_t address, uint32_t data);
+  uint64_t start(unsigned channels);
+  int64_t first_sample(int channel, uint64_t from_cycle);
+  int64_t shot(unsigned skew, int64_t offset, int64_t* pulse_start);
+
+  Bench& bench_;
+  Loader loader_;
+};
+
+uint64_t LatencyTest::word(const std::string& mnemonic, const AsmFields& fields) {
+  uint64_t result = 0;
+  std::string problem;
+  if (!assemble(mnemonic, fields, &result, &problem)) bench_.fail("latency test: " + problem);
+  return result;
+}
+
+void LatencyTest::write_reg(uint32_t address, uint32_t data) {
+  LiteHandle op = bench_.lite.write(address, data);
+  while (!op->done && !bench_.stopped()) bench_.step();
+}
+
+// Returns the first start cycle of an immediate START.
+uint64_t LatencyTest::start(unsigned channels) {
+  LiteHandle op = bench_.lite.write(RegTimebaseBase + RegStartCmd, channels);
+  while (!op->done && !bench_.stopped()) bench_.step();
+  return op->accept_cycle + LStart;
+}
+
+// Index of the first non-zero DUT sample of a channel from a cycle on, or -1
+int64_t LatencyTest::first_sample(int channel, uint64_t from_cycle) {
+  const uint64_t end = from_cycle + ScanCycles;
+  while (bench_.cycle() < end + 2 && !bench_.stopped()) bench_.step();
+  for (uint64_t sample = 4 * from_cycle; sample < 4 * end; ++sample) {
+    int16_t i = 0;
+    int16_t q = 0;
+    if (!bench_.dut_sample(channel, sample, &i, &q)) {
+      bench_.fail("latency test: DAC sample " + std::to_string(sample) + " is no longer held");
+      return -1;
+    }
+    if (i != 0 || q != 0) return static_cast<int64_t>(sample);
+  }
+  return -1;
+}
+
+// Channel 0 reads out a shot whose outcome is 1, and channel 1 starts a
+// conditional DC pulse offset cycles after the last ADC sample of the
+// window. Returns the first DAC sample of that pulse, or -1 if it was
+// skipped, with the pulse start cycle in pulse_start.
+int64_t LatencyTest::shot(unsigned skew, int64_t offset, int64_t* pulse_start) {
+  write_reg(RegChannelBase + RegChannelSpan + RegChSkew, skew);
+
+  // RDO one cycle after the start, last sample at S0 + 1 + RO_DELAY + Window - 1
+  const int64_t last = 1 + MinRoDelay + Window - 1;
+  loader_.load(0, {word("wait", {{"dur", 1}}),
+                   word("rdo", {{"input", 0}, {"bit", ResultBit}, {"window", Window}, {"silent", 1}}),
+                   word("wait", {{"dur", 60}}), word("end", {})});
+  loader_.load(MemProgChanSpan,
+               {word("wait", {{"dur", last + offset}}),
+                word("sta", {{"amp", Level}, {"cond", 1}, {"bit", ResultBit}, {"dur", 8}}),
+                word("wait", {{"dur", 20}}), word("end", {})});
+  const uint64_t first = start(0x03);
+  *pulse_start = static_cast<int64_t>(first) + last + offset;
+  const int64_t sample = first_sample(1, first);
+  while (bench_.model.busy(0) || bench_.model.busy(1)) {
+    if (bench_.stopped()) return -1;
+    bench_.step();
+  }
+  bench_.drain_log();
+  if (sample < 0) return -1;
+  return sample - 4 * (static_cast<int64_t>(first) + last);
+}
+
+int LatencyTest::run() {
+  bench_.run(10);
+
+  // Every shot on input 0 gives 1: charge sensing, no filter, threshold 0
+  // under a constant level.
+  AdcTrace& trace = bench_.adc[0];
+  trace.random = false;
+  trace.offset = 1000;
+  const uint32_t input = RegReadoutBase;
+  write_reg(input + RegRoMode, 1);
+  write_reg(input + RegRoSetBase + RegRoThreshold, 0);
+  write_reg(input + RegRoSetBase + RegRoCharge, 0x00010000);
+  write_reg(RegChannelBase + RegChannelSpan + RegChCtrl, 1);
+
+  // feedback at the earliest start, skew 0 and 8 samples
+  int64_t pulse_start = 0;
+  const int64_t skew0 = shot(0, LResult, &pulse_start);
+  const int64_t output = skew0 < 0 ? -1 : skew0 / 4 - LResult;
+  const int64_t skew8 = shot(8, LResult, &pulse_start);
+
+  // first start that uses the result
+  int64_t result_latency = -1;
+  bool ordered = true;
+  for (int64_t offset = LResult - 3; offset <= LResult + 2 && !bench_.stopped(); ++offset) {
+    const bool used = shot(0, offset, &pulse_start) >= 0;
+    if (used && result_latency < 0) result_latency = offset;
+    if (!used && result_latency >= 0) ordered = false;
+  }
+  if (bench_.stopped()) return 1;
+
+  // samples to cycles, in quarters
+  auto cycles = [](int64_t samples) {
+    if (samples < 0) return std::string("none");
+    const std::string quarter = samples % 4 ? "." + std::to_string(25 * (samples % 4)) : "";
+    return std::to_string(samples / 4) + quarter;
+  };
+  printf("feedback latency: skew 0: %s cycles, skew 8: %s cycles, target %d\n", cycles(skew0).c_str(),
+         cycles(skew8).c_str(), FeedbackTarget);
+  printf("output latency: instruction start to first DAC sample: %lld cycles, L_OUT %d\n",
+         static_cast<long long>(output), LOut);
+  printf("result latency: last ADC sample to first start using the result: %lld cycles, L_RESULT %d\n",
+         static_cast<long long>(result_latency), LResult);
+
+  if (skew0 < 0 || skew8 < 0) bench_.fail("a conditional pulse steered by the result was not seen");
+  if (skew0 > 4 * FeedbackTarget || skew8 > 4 * FeedbackTarget) {
+    bench_.fail("feedback latency above the target of " + std::to_string(FeedbackTarget) + " cycles");
+  }
+  if (output != LOut) bench_.fail("output latency differs from L_OUT");
+  if (result_latency != LResult || !ordered) bench_.fail("result latency differs from L_RESULT");
+  return bench_.failed() ? 1 : 0;
+}
+
+}  // namespace
+
+int run_latency(Bench* bench) {
+  LatencyTest test(bench);
+  return test.run();
+}
+
+}  // namespace kq
