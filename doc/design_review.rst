@@ -44,8 +44,7 @@ The findings are listed below.
      - high
      - A separate readout clear mask. A clear aimed at an input with a window
        refuses the command.
-     - ``periph_timebase`` (refusal and clear pulse), ``readout_exact`` (clear
-       during a window marks the shot invalid). No top-level test yet.
+     - ``top_ro_clear``, ``periph_timebase``, ``readout_exact``
    * - DR-03
      - END took a swap while a host read-modify-write to the shadow bank was
        still in flight.
@@ -65,7 +64,7 @@ The findings are listed below.
        the exact decision.
      - medium
      - Rotate the full sums, round once, state the 1 LSB bound.
-     - ``readout_agreement``
+     - ``readout_agreement``, ``top_ro_reflect``
    * - DR-06
      - Capture reset abandoned bursts, so stale responses advanced the write
        pointer.
@@ -79,7 +78,8 @@ The findings are listed below.
      - high
      - Timing and window settings are locked while in use, with SLVERR and a
        log entry.
-     - ``top_locks`` (channel settings), ``readout_exact`` (readout settings)
+     - ``top_locks`` (channel settings), ``top_ro_locks`` and
+       ``readout_exact`` (readout settings)
    * - DR-08
      - An absolute START in the past waited a full wrap of the time base, and
        one too near underran the fetch.
@@ -93,7 +93,7 @@ The findings are listed below.
      - claimed
      - None. Skew is a programmed delay on every sample, and the target is
        measured at skew 0 and at 8 samples.
-     - not written yet
+     - ``top_latency`` (29 cycles at skew 0, 31 at skew 8)
    * - DR-10
      - A channel at BAR{0,1,2} was released by BAR{0,1}, and a timeout in the
        completing cycle split the members.
@@ -113,14 +113,14 @@ The findings are listed below.
      - medium
      - Weights are written only in a host-update mode that is refused with a
        window open and rejects RDOs.
-     - ``readout_exact`` (mode entry with a window open, weight writes outside
-       the mode). The RDO rejection is not tested at the top level yet.
+     - ``top_ro_locks``, ``readout_exact``
    * - DR-13
      - The DC slew limiter chained four add-compare-select steps in one cycle.
      - high
      - Limit the cycle-constant target per lane and keep one step in the loop.
        Multiply by the envelope afterwards.
-     - ``top_dc_slew``, ``env_engine``. Timing not yet measured.
+     - ``top_dc_slew``, ``env_engine``. The timing of the loop is not
+       measured yet (``make synth`` has not finished).
    * - DR-14
      - The FIR alone was about 140,000 cells per channel.
      - medium
@@ -131,9 +131,7 @@ The findings are listed below.
      - medium
      - Parallel IIR sections merged in one add, L_OUT 19 and L_RESULT 10 in the
        stage tables.
-     - L_OUT: every ``top_*`` test compares DAC samples at the stage table's
-       latency. L_RESULT: ``readout_exact`` (result in W + 8). Not measured end
-       to end yet.
+     - ``top_latency`` (L_OUT 19 and L_RESULT 10 measured), ``condchain_exact``
 
 3 Cases from the second reading
 ===============================
@@ -170,14 +168,14 @@ The cases below were found by reading the plan against the requirements.
      - high
      - The sum is cleared at window open and evaluation starts after 2^k
        samples. A shorter window is invalid.
-     - ``readout_exact``
+     - ``readout_exact``, ``top_ro_charge``
    * - R2-4
      - A delayed START cleared a readout NCO in the middle of a window that
        opened after the command was accepted.
      - high
      - A clear that fires while a window is scheduled or open marks that shot
        invalid and is logged.
-     - ``readout_exact``
+     - ``readout_exact``, ``top_ro_clear``
    * - R2-5
      - Skew and mode unlocked at END while the last samples were still in the
        skew ring.
@@ -191,4 +189,4 @@ The cases below were found by reading the plan against the requirements.
      - high
      - The lowest channel owns the bit. The other RDOs are rejected and logged
        without writing it.
-     - not written yet
+     - ``top_ro_arbiter``

@@ -4,48 +4,55 @@ Kembs-QCU is an eight-channel, instruction-driven qubit control and readout
 sequencer in SystemVerilog for ASAP7 at 320 MHz. Each channel runs its own
 program and builds every pulse from the parameters of its instructions: a
 four-frame NCO, an envelope with stretch and interpolation, amplitude scaling
-and an output stage, at four 16-bit samples per cycle on its I and Q DAC
-lanes. Two readout inputs demodulate ADC samples into single-shot outcomes
-that steer conditional instructions on every channel.
+and an output conditioning chain, at four 16-bit samples per cycle on its I
+and Q DAC lanes. Two readout inputs demodulate ADC samples into single-shot
+outcomes that steer conditional instructions on every channel.
 
 The specification is `doc/specification.rst`, the ports and registers are in
 `doc/interface.rst`, and the design review table is `doc/design_review.rst`.
+Software sees the block through `sw/kq_regs.h`.
 
 ## Block diagram
 
 ```
  AXI4-Lite --> kq_host_regs --register bus--> register block of every unit
  AXI4 slave -> kq_mem_port --memory bus--> program banks, envelope copies, weights
-                              +---------------- kq_channel x8 -----------------+
- trig_i ----> kq_trigger --+  | kq_prog_fetch -> kq_decode -> queue -> kq_issue |
- kq_timebase --------------+->|   kq_nco (4 frames) -+                          |
- kq_barrier <------------->+  |   kq_env ------------+-> mix -> kq_cond -> DAC  |
-                              +-------^--------------------------+-------------+
-                              outcomes|                 RDO requests|
- adc x2 -> kq_ro_demod x2 -> results -> kq_meas (outcome register) -> channels
+                              +----------------- kq_channel x8 ------------------+
+ trig_i ----> kq_trigger --+  | kq_prog_fetch -> kq_decode -> queue -> kq_issue   |
+ kq_timebase --------------+->|   kq_nco (4 frames, feedback rules) -+            |
+ kq_barrier <------------->+  |   kq_env (envelope, slew, mixing) ---+-> kq_cond  |
+                              |   kq_cond: matrix, FIR, IIR, saturation, skew -> DAC
+                              +-------^----------------------------+-------------+
+                              outcomes|                RDO requests|
+ adc x2 -> kq_ro_demod x2 -> results -> kq_meas (outcome register) and kq_stats
  every unit -> error events -> kq_errlog -> registers, irq_o
 ```
 
 ## Features
 
-The features below are built and tested at the top level or in a unit
-testbench, as the results table shows.
+The features below are built and tested, at the top level or in a unit
+testbench.
 
 * Program store: two banks of 1,024 instructions per channel in SRAM macros,
   one instruction per cycle, decode of every illegal instruction into a halt,
   END with an atomic bank swap whose arm waits for accepted host writes.
 * Timed issue engine: 48-bit time base, START at once or at an absolute time
   with the refusal rule, WAIT, SYNC on filtered triggers, barriers with
-  identical masks and timeouts, stop, halts with exact zero at the DAC.
+  identical masks and timeouts, conditional instructions with the deadline
+  rule, stop, halts with exact zero at the DAC.
 * NCO bank: four frames with 32-bit accumulators, four phases per cycle, a
   quarter-wave table with first-order correction, per-frame feedback rules.
 * Envelope engine: 16K-sample memory replicated per channel, stretch 1 to 16
   with linear interpolation, amplitude scaling, RF mixing, DC slew limiter.
-* Output stage: saturation with clip counters, skew of 0 to 255 samples,
-  exact-zero mask.
-* Readout demodulators in reflectometry and charge-sensing modes, and the
-  measurement unit with the outcome register, RDO arbitration and deadline
-  rule.
+* Output conditioning: quadrature-correction matrix with offsets, 16-tap FIR
+  per lane in polyphase leaves, two-section bias-tee IIR in look-ahead form,
+  saturation with clip counters, skew of 0 to 255 samples, exact-zero mask.
+* Readout: reflectometry (own NCO, weights, 48-bit integration, rotated
+  threshold) and charge sensing (moving average, threshold, dwell), invalid
+  shots, host-update mode, readout reset.
+* Measurement: 32-bit outcome register with pending, valid, invalid and tags,
+  RDO arbitration, stale drops, default values, per-bit statistics and eight
+  pair correlators.
 * Host: AXI4-Lite registers with locks, AXI4 memory port with INCR and FIXED
   bursts, byte strobes and read-modify-write, timestamped error log, `irq_o`.
 
@@ -54,11 +61,11 @@ testbench, as the results table shows.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL by unit, file lists `kq_rtl.f` (synthesis) and `kq_sim.f` (with the macro models), lint waivers |
-| `dv/` | bound checkers (`sva/`), model and harness, unit testbenches, test inputs (`tests/cases/`), mutant table |
+| `dv/` | bound checkers (`sva/`), model (`model/`) and harness (`harness/`), unit testbenches (`unit/`), test inputs (`tests/cases/`), mutant table (`mutants/`) |
 | `doc/` | specification, interface, design review |
 | `syn/` | synthesis configuration and constraints |
-| `sw/` | register header for software |
-| `scripts/` | lint, elaboration, test runner, mutants, table generator |
+| `sw/` | register header for software and its check |
+| `scripts/` | lint, elaboration, test runner, mutants, sine table generator |
 
 ## Running
 
@@ -66,20 +73,45 @@ The test command is `make ci`. It runs `make lint` (Verilator `-Wall` and
 slang), `make elab` (Yosys with `read_slang`: latches, loops, drivers),
 `make test` (every test in `dv/tests/tests.list`) and `make mutants`, and
 prints a closing line `N passed, N failed`. `.ci/run` installs what is missing
-and calls it.
+and calls it. On an 8-core machine `make ci` took 13 minutes.
 
 ## Measured results
 
-Each figure below names the make target that measured it.
+Each figure below names the make target and test that measured it.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| NCO worst spur over 50 frequencies, 64K samples | -116.7 dBc | -90 dBc | `make test` (test `nco_spur`) |
-| Discriminator agreement, reflectometry, 10,000 shots | 99.99 %, worst disagreement 0.198 LSB | 99.9 %, 1 LSB | `make test` (test `readout_agreement`) |
-| Discriminator agreement, charge sensing, 10,000 shots | 100 % | 99.9 %, 1 LSB | `make test` (test `readout_agreement`) |
+| First sample on its scheduled index, random eight-channel programs, 24 seeds | 14,691 pulses, 0 misplaced | all | `make test` (`top_random`) |
+| Feedback latency, last ADC sample to first DAC sample of the conditional pulse | 29 cycles at skew 0, 31 at skew 8 samples | 32 cycles | `make test` (`top_latency`) |
+| L_OUT and L_RESULT against the stage tables | 19 and 10 cycles | 19 and 10 | `make test` (`top_latency`) |
+| NCO worst spur over 50 frequencies, 64K samples | -116.7 dBc | -90 dBc | `make test` (`nco_spur`) |
+| Discriminator agreement, reflectometry, 10,000 shots | 99.99 %, worst disagreement 0.198 LSB | 99.9 %, 1 LSB | `make test` (`readout_agreement`) |
+| Discriminator agreement, charge sensing, 10,000 shots | 100 % | 99.9 %, 1 LSB | `make test` (`readout_agreement`) |
+| Bias-tee pulse flatness after the IIR (time constant 4,096 samples) | 5.8 % tilt | 12.2 % derived bound | `make test` (`condchain_scipy`) |
+| Mutants killed | 23 of 23 active rows, 1 more row waived | every active row, at most 2 waived | `make mutants` |
 
 ## Known issues
 
-* The quadrature-correction matrix, FIR, IIR, statistics and capture engine
-  are not built. Their pipeline stages pass samples unchanged.
-* Timing has not been closed: `make synth` has not been run on the full design.
+* The capture engine is not wired into the top level in this release. The
+  capture master keeps AWVALID and WVALID low.
+* Timing has not been closed: `make synth` is set up but has not finished on
+  the full design, so no slack figure is reported.
+* `make pnr` is not set up, so no unit has been routed.
+* The IIR state has no fractional bits, so each section rounds its products to
+  a whole output LSB. A long bias-tee correction therefore keeps a residual
+  tilt (5.8 % in `condchain_scipy`).
+* The pending flags that the channels see come from the RDO announce of the
+  same cycle through the arbiter, a long combinational path across channels
+  that synthesis has not yet timed.
+* When several triggers reject a glitch in the same cycle, only the lowest is
+  logged. Every trigger still counts its own glitch.
+* When several measurement events fall in one cycle, only the first is logged.
+  The REJECTED and STALE counters still count all of them.
+* The envelope memory tracks one open read-modify-write, so the memory port
+  limits partial-line writes to one line every four cycles per target.
+* The mutant table holds 24 rows, 19 of them in control logic, against the
+  requirement of half. The six rows still to draw (measurement, statistics
+  and capture) are to be drawn as datapath faults.
+* A skipped conditional on an off RF channel with non-zero offsets is not
+  checked at the top level, because the top-level model does not include the
+  conditioning coefficients yet.
