@@ -319,7 +319,7 @@ module kq_meas_chk
       if (stale[i]) begin
         event_any  = 1'b1;
         event_code = ERR_STALE_RESULT;
-        event_bit  = result_bit[i];
+        event_bit  = (result_valid[i] && !model_take[i]) ? result_bit[i] : model_take_bit_q[i];
       end
     end
     for (int c = NumChannels - 1; c >= 0; c--) begin

@@ -145,13 +145,14 @@ module kq_meas
   // Outcome register
   // ===========================================================================
 
-  logic [    NumInputs-1:0] stale;
-  logic [NumResultBits-1:0] valid;
-  logic [NumResultBits-1:0] value;
-  logic [NumResultBits-1:0] invalid;
-  logic [NumResultBits-1:0] pending;
-  logic [NumResultBits-1:0] default_value;
-  logic [NumResultBits-1:0] default_next;
+  logic [     NumInputs-1:0] stale;
+  logic [ResultBitWidth-1:0] stale_bit     [NumInputs];
+  logic [ NumResultBits-1:0] valid;
+  logic [ NumResultBits-1:0] value;
+  logic [ NumResultBits-1:0] invalid;
+  logic [ NumResultBits-1:0] pending;
+  logic [ NumResultBits-1:0] default_value;
+  logic [ NumResultBits-1:0] default_next;
 
   // The channels see the next state, because a decision for start cycle S is
   // made in S-1. The host views show the current state.
@@ -167,6 +168,7 @@ module kq_meas
       .result_tag    (result_tag),
       .tag           (tag),
       .stale         (stale),
+      .stale_bit     (stale_bit),
       .valid         (valid),
       .value         (value),
       .invalid       (invalid),
@@ -288,7 +290,7 @@ module kq_meas
       if (stale[i] && !event_valid) begin
         event_valid = 1'b1;
         event_code  = ERR_STALE_RESULT;
-        event_bit   = result_bit[i];
+        event_bit   = stale_bit[i];
       end
     end
   end

@@ -19,8 +19,9 @@ module kq_outcome
     input logic [     NumInputs-1:0] result_invalid,
     input logic [      TagWidth-1:0] result_tag    [NumInputs],
 
-    output logic [ TagWidth-1:0] tag  [NumResultBits],
+    output logic [TagWidth-1:0] tag[NumResultBits],
     output logic [NumInputs-1:0] stale,
+    output logic [ResultBitWidth-1:0] stale_bit[NumInputs],
 
     // register state, for the host views
     output logic [NumResultBits-1:0] valid,
@@ -41,19 +42,20 @@ module kq_outcome
     $error("kq_outcome: built for a delivery delay of 2 cycles, not %0d", LDeliver);
   end
 
-  logic [NumResultBits-1:0] own_start;
-  logic [NumResultBits-1:0] refuse;
+  logic [ NumResultBits-1:0] own_start;
+  logic [ NumResultBits-1:0] refuse;
 
   // ===========================================================================
   // Write
   // ===========================================================================
 
-  logic [    NumInputs-1:0] current;
-  logic [    NumInputs-1:0] cancel;
-  logic [    NumInputs-1:0] take;
-  logic [NumResultBits-1:0] write;
-  logic [NumResultBits-1:0] write_value;
-  logic [NumResultBits-1:0] write_invalid;
+  logic [     NumInputs-1:0] current;
+  logic [ResultBitWidth-1:0] take_bit_q    [NumInputs];
+  logic [     NumInputs-1:0] cancel;
+  logic [     NumInputs-1:0] take;
+  logic [ NumResultBits-1:0] write;
+  logic [ NumResultBits-1:0] write_value;
+  logic [ NumResultBits-1:0] write_invalid;
 
   // A result counts only while its bit is pending under the same tag. An RDO
   // that takes the bit before the delivery makes the result stale as well, so
@@ -82,16 +84,21 @@ module kq_outcome
 
   assign stale = (result_valid & ~take) | cancel;
 
+  // A result dropped in the write cycle wins the log over a delivery
+  // cancelled in the same cycle, and the counters see both.
+  for (genvar i = 0; i < NumInputs; i++) begin : g_stale_bit
+    assign stale_bit[i] = (result_valid[i] && !take[i]) ? result_bit[i] : take_bit_q[i];
+  end
+
   // ===========================================================================
   // Tags and write stage
   // ===========================================================================
 
-  logic [ NumResultBits-1:0] written;
-  logic [ NumResultBits-1:0] written_value;
-  logic [ NumResultBits-1:0] written_invalid;
-  logic [ NumResultBits-1:0] delivered;
-  logic [     NumInputs-1:0] take_q;
-  logic [ResultBitWidth-1:0] take_bit_q      [NumInputs];
+  logic [NumResultBits-1:0] written;
+  logic [NumResultBits-1:0] written_value;
+  logic [NumResultBits-1:0] written_invalid;
+  logic [NumResultBits-1:0] delivered;
+  logic [    NumInputs-1:0] take_q;
 
   // recheck in the write stage
   for (genvar i = 0; i < NumInputs; i++) begin : g_cancel

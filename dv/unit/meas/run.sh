@@ -1,0 +1,37 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : build the measurement-unit bench and run its seeds
+# =============================================================================
+
+set -uo pipefail
+
+here=dv/unit/meas
+build=build/unit/meas
+bench=kq_meas_tb
+
+# Build
+mkdir -p "$build"
+if ! verilator --binary --timing --assert -Wall \
+  --x-initial unique --x-assign unique -j 2 \
+  --Mdir "$build/obj" --top-module $bench \
+  $here/$bench.vlt -f $here/$bench.f $here/$bench.sv \
+  >"$build/build.log" 2>&1; then
+  cat "$build/build.log"
+  echo "FAIL meas_unit: build"
+  exit 3
+fi
+
+# Seeds
+failed=0
+for seed in "$@"; do
+  echo "seed $seed"
+  if ! "$build/obj/V$bench" +verilator+rand+reset+2 "+verilator+seed+$seed"; then
+    failed=$((failed + 1))
+  fi
+done
+
+if [ $# -eq 0 ] || [ $failed -ne 0 ]; then
+  echo "FAIL meas_unit: $failed of $# seeds failed"
+  exit 1
+fi
+echo "PASS meas_unit: $# seeds"

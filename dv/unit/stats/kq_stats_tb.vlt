@@ -1,0 +1,7 @@
+`verilator_config
+// =============================================================================
+// kq_stats_tb.vlt : lint waivers for the statistics bench
+// =============================================================================
+
+// The package holds constants for every unit, and this bench uses few of them.
+lint_off -rule UNUSEDPARAM -file "*rtl/common/kq_pkg.sv"
