@@ -8,9 +8,12 @@ module kq_errlog
     input  logic             clk,
     input  logic             rst_n,
     input  time_t            now,
-           kq_err_if.log     sources[NumErrSources],
+           kq_err_if.log     sources          [NumErrSources],
            kq_reg_if.slave   regs,
            kq_run_if.monitor run,
+    input  logic             capture_threshold,
+    input  logic             capture_overflow,
+    input  logic             capture_error,
     output logic             irq_o
 );
 
@@ -37,6 +40,9 @@ module kq_errlog
   localparam int IrqLog = 0;
   localparam int IrqHalted = 1;
   localparam int IrqDone = 2;
+  localparam int IrqCaptureThreshold = 3;
+  localparam int IrqCaptureOverflow = 4;
+  localparam int IrqCaptureError = 5;
 
   typedef logic [NumErrSources-1:0] source_mask_t;
 
@@ -222,32 +228,41 @@ module kq_errlog
   logic [NumChannels-1:0] done_last;
   logic                   halted_cause;
   logic                   done_cause;
+  logic                   overflow_cause;
+  logic                   error_cause;
   logic [  IrqCauses-1:0] irq_status;
   logic [  IrqCauses-1:0] irq_enable;
   logic [  IrqCauses-1:0] irq_clear;
   logic                   enable_write;
 
   always_comb begin
-    irq_status            = '0;
-    irq_status[IrqLog]    = !log_empty;
-    irq_status[IrqHalted] = halted_cause;
-    irq_status[IrqDone]   = done_cause;
+    irq_status                      = '0;
+    irq_status[IrqLog]              = !log_empty;
+    irq_status[IrqHalted]           = halted_cause;
+    irq_status[IrqDone]             = done_cause;
+    irq_status[IrqCaptureThreshold] = capture_threshold;
+    irq_status[IrqCaptureOverflow]  = overflow_cause;
+    irq_status[IrqCaptureError]     = error_cause;
   end
 
   // A new cause in the cycle of its clear stays set.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      halted_last  <= '0;
-      done_last    <= '0;
-      halted_cause <= 1'b0;
-      done_cause   <= 1'b0;
-      irq_enable   <= '0;
-      irq_o        <= 1'b0;
+      halted_last    <= '0;
+      done_last      <= '0;
+      halted_cause   <= 1'b0;
+      done_cause     <= 1'b0;
+      overflow_cause <= 1'b0;
+      error_cause    <= 1'b0;
+      irq_enable     <= '0;
+      irq_o          <= 1'b0;
     end else begin
       halted_last  <= run.halted;
       done_last    <= run.done;
       halted_cause <= (halted_cause && !irq_clear[IrqHalted]) || |(run.halted & ~halted_last);
       done_cause   <= (done_cause && !irq_clear[IrqDone]) || |(run.done & ~done_last);
+      overflow_cause <= (overflow_cause && !irq_clear[IrqCaptureOverflow]) || capture_overflow;
+      error_cause    <= (error_cause && !irq_clear[IrqCaptureError]) || capture_error;
       if (enable_write) begin
         irq_enable <= regs.wdata[IrqCauses-1:0];
       end

@@ -19,7 +19,15 @@ module kq_ro_demod
            kq_reg_if.slave                                     regs,
            kq_err_if.source                                    err,
     output logic                                               window_open,
-    output logic                                               in_reset
+    output logic                                               in_reset,
+
+    // raw samples for capture, one cycle after their ADC cycle
+    output logic                                       capture_valid,
+    output logic                                       capture_last,
+    output logic [     WindowWidth:0]                  capture_index,
+    output logic [ResultBitWidth-1:0]                  capture_bit,
+    output logic [      TagWidth-1:0]                  capture_tag,
+    output logic [      AdcLanes-1:0][SampleWidth-1:0] capture_samples
 );
 
   localparam logic signed [SampleWidth-1:0] FullScaleHigh = {1'b0, {(SampleWidth - 1) {1'b1}}};
@@ -364,6 +372,24 @@ module kq_ro_demod
 
   assign reflect_1 = marks_q[1].valid && !sample_settings_q.charge;
   assign charge_1  = marks_q[1].valid && sample_settings_q.charge;
+
+  // ===========================================================================
+  // Raw samples for capture
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      capture_index <= '0;
+    end else if (reference_marks_q.valid) begin
+      capture_index <= reference_marks_q.first ? '0 : capture_index + (WindowWidth + 1)'(AdcLanes);
+    end
+  end
+
+  assign capture_valid   = marks_q[1].valid;
+  assign capture_last    = marks_q[1].last;
+  assign capture_bit     = sample_settings_q.result_bit;
+  assign capture_tag     = sample_settings_q.tag;
+  assign capture_samples = sample_q;
 
   // ===========================================================================
   // Reflectometry: reference, weighting and integration

@@ -41,13 +41,16 @@ module kq_errlog_tb;
   kq_run_if run ();
 
   kq_errlog u_dut (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .now    (now),
-      .sources(sources),
-      .regs   (regs),
-      .run    (run),
-      .irq_o  (irq_o)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .now              (now),
+      .sources          (sources),
+      .regs             (regs),
+      .run              (run),
+      .capture_threshold(1'b0),
+      .capture_overflow (1'b0),
+      .capture_error    (1'b0),
+      .irq_o            (irq_o)
   );
 
   for (genvar s = 0; s < NumErrSources; s++) begin : g_source

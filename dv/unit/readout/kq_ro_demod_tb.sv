@@ -10,13 +10,23 @@ module kq_ro_demod_tb;
   localparam int HalfPeriod = 5;
   localparam int DriveDelay = 1;
 
-  logic                                 clk;
-  logic                                 rst_n;
-  logic [AdcLanes-1:0][SampleWidth-1:0] adc_data;
-  logic                                 adc_oor;
-  logic                                 nco_clear;
-  logic                                 window_open;
-  logic                                 in_reset;
+  logic                                       clk;
+  logic                                       rst_n;
+  logic [      AdcLanes-1:0][SampleWidth-1:0] adc_data;
+  logic                                       adc_oor;
+  logic                                       nco_clear;
+  logic                                       window_open;
+  logic                                       in_reset;
+
+  // The capture hooks are checked by the capture bench.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                       capture_valid;
+  logic                                       capture_last;
+  logic [     WindowWidth:0]                  capture_index;
+  logic [ResultBitWidth-1:0]                  capture_bit;
+  logic [      TagWidth-1:0]                  capture_tag;
+  logic [      AdcLanes-1:0][SampleWidth-1:0] capture_samples;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   kq_window_if window_bus ();
   kq_result_if result_bus ();
@@ -27,18 +37,24 @@ module kq_ro_demod_tb;
   kq_ro_demod #(
       .InputIndex(Input)
   ) u_demod (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .adc_data   (adc_data),
-      .adc_oor    (adc_oor),
-      .nco_clear  (nco_clear),
-      .window     (window_bus),
-      .result     (result_bus),
-      .weights    (weight_bus),
-      .regs       (reg_bus),
-      .err        (err_bus),
-      .window_open(window_open),
-      .in_reset   (in_reset)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .adc_data       (adc_data),
+      .adc_oor        (adc_oor),
+      .nco_clear      (nco_clear),
+      .window         (window_bus),
+      .result         (result_bus),
+      .weights        (weight_bus),
+      .regs           (reg_bus),
+      .err            (err_bus),
+      .window_open    (window_open),
+      .in_reset       (in_reset),
+      .capture_valid  (capture_valid),
+      .capture_last   (capture_last),
+      .capture_index  (capture_index),
+      .capture_bit    (capture_bit),
+      .capture_tag    (capture_tag),
+      .capture_samples(capture_samples)
   );
 
   // ===========================================================================
