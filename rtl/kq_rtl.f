@@ -56,4 +56,10 @@ rtl/meas/kq_rdo_arb.sv
 rtl/meas/kq_outcome.sv
 rtl/meas/kq_meas.sv
 rtl/meas/kq_stats.sv
+rtl/capture/kq_capture_pkg.sv
+rtl/capture/kq_cap_regs.sv
+rtl/capture/kq_cap_raw.sv
+rtl/capture/kq_cap_admit.sv
+rtl/capture/kq_cap_burst.sv
+rtl/capture/kq_capture.sv
 rtl/top/kq_top.sv

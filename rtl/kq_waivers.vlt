@@ -8,10 +8,6 @@
 // timing tables, and some are read only by units not built in this release.
 lint_off -rule UNUSEDPARAM -file "*rtl/common/kq_pkg.sv"
 
-// Capture is not built in this release, while the top-level ports are final,
-// so the capture master's inputs have no reader yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kq_top.sv" -match "*m_axi_*"
-
 // The readout reset state reaches the measurement unit through the window
 // interface, so the demodulator's separate reset output has no reader here.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/kq_top.sv" -match "*ro_in_reset*"

@@ -93,7 +93,7 @@ module kq_top
   // Interconnect
   // ===========================================================================
 
-  localparam int NumRegTargets = 8 + NumChannels;
+  localparam int NumRegTargets = 9 + NumChannels;
   localparam int RegTimebase = 0;
   localparam int RegTrigger = 1;
   localparam int RegErrlog = 2;
@@ -101,7 +101,8 @@ module kq_top
   localparam int RegReadout0 = 4;
   localparam int RegMeas = 6;
   localparam int RegStats = 7;
-  localparam int RegChannel0 = 8;
+  localparam int RegCapture = 8;
+  localparam int RegChannel0 = 9;
 
   localparam logic [RegAddrWidth-1:0] RegTargetBase[NumRegTargets] = '{
       RegTimebaseBase,
@@ -112,6 +113,7 @@ module kq_top
       RegReadoutBase + 16'h0100,
       RegMeasBase,
       RegMeasBase + 16'h0100,
+      RegCaptureBase,
       RegChannelBase + 16'h0000,
       RegChannelBase + 16'h0100,
       RegChannelBase + 16'h0200,
@@ -122,10 +124,21 @@ module kq_top
       RegChannelBase + 16'h0700
   };
 
-  logic [TimeWidth-1:0] now;
-  logic [NumInputs-1:0] ro_window;
-  logic [NumInputs-1:0] ro_clear;
-  logic [NumInputs-1:0] ro_in_reset;
+  logic [TimeWidth-1:0]                                      now;
+  logic [NumInputs-1:0]                                      ro_window;
+  logic [NumInputs-1:0]                                      ro_clear;
+  logic [NumInputs-1:0]                                      ro_in_reset;
+
+  // raw capture hooks and interrupt causes
+  logic [NumInputs-1:0]                                      capture_valid;
+  logic [NumInputs-1:0]                                      capture_last;
+  logic [NumInputs-1:0][     WindowWidth:0]                  capture_index;
+  logic [NumInputs-1:0][ResultBitWidth-1:0]                  capture_bit;
+  logic [NumInputs-1:0][      TagWidth-1:0]                  capture_tag;
+  logic [NumInputs-1:0][      AdcLanes-1:0][SampleWidth-1:0] capture_samples;
+  logic                                                      capture_threshold;
+  logic                                                      capture_overflow;
+  logic                                                      capture_error;
 
   kq_reg_if host_bus ();
   kq_reg_if reg_bus[NumRegTargets] ();
@@ -218,13 +231,16 @@ module kq_top
   );
 
   kq_errlog u_errlog (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .now    (now),
-      .sources(err_bus),
-      .regs   (reg_bus[RegErrlog]),
-      .run    (run_bus),
-      .irq_o  (irq_o)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .now              (now),
+      .sources          (err_bus),
+      .regs             (reg_bus[RegErrlog]),
+      .run              (run_bus),
+      .irq_o            (irq_o),
+      .capture_threshold(capture_threshold),
+      .capture_overflow (capture_overflow),
+      .capture_error    (capture_error)
   );
 
   // ===========================================================================
@@ -304,18 +320,24 @@ module kq_top
     kq_ro_demod #(
         .InputIndex(i)
     ) u_ro_demod (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .adc_data   (adc_data_i[i]),
-        .adc_oor    (adc_oor_i[i]),
-        .nco_clear  (ro_clear[i]),
-        .window     (window_bus[i]),
-        .result     (result_bus[i]),
-        .weights    (weight_mem[i]),
-        .regs       (reg_bus[RegReadout0+i]),
-        .err        (err_bus[int'(SRC_RO0)+i]),
-        .window_open(ro_window[i]),
-        .in_reset   (ro_in_reset[i])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .adc_data       (adc_data_i[i]),
+        .adc_oor        (adc_oor_i[i]),
+        .nco_clear      (ro_clear[i]),
+        .window         (window_bus[i]),
+        .result         (result_bus[i]),
+        .weights        (weight_mem[i]),
+        .regs           (reg_bus[RegReadout0+i]),
+        .err            (err_bus[int'(SRC_RO0)+i]),
+        .window_open    (ro_window[i]),
+        .in_reset       (ro_in_reset[i]),
+        .capture_valid  (capture_valid[i]),
+        .capture_last   (capture_last[i]),
+        .capture_index  (capture_index[i]),
+        .capture_bit    (capture_bit[i]),
+        .capture_tag    (capture_tag[i]),
+        .capture_samples(capture_samples[i])
     );
   end
 
@@ -339,35 +361,43 @@ module kq_top
   );
 
   // ===========================================================================
-  // Units not built in this release
+  // Capture
   // ===========================================================================
 
-  // capture error source
-  assign err_bus[SRC_CAPTURE].valid  = 1'b0;
-  assign err_bus[SRC_CAPTURE].code   = ERR_NONE;
-  assign err_bus[SRC_CAPTURE].detail = '0;
-
-  // capture master idle
-  assign m_axi_awid    = '0;
-  assign m_axi_awaddr  = '0;
-  assign m_axi_awlen   = '0;
-  assign m_axi_awsize  = 3'd4;
-  assign m_axi_awburst = 2'b01;
-  assign m_axi_awcache = 4'b0011;
-  assign m_axi_awprot  = 3'b000;
-  assign m_axi_awvalid = 1'b0;
-  assign m_axi_wdata   = '0;
-  assign m_axi_wstrb   = '0;
-  assign m_axi_wlast   = 1'b0;
-  assign m_axi_wvalid  = 1'b0;
-
-  // BREADY is high outside reset, so no response can ever be held off
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      m_axi_bready <= 1'b0;
-    end else begin
-      m_axi_bready <= 1'b1;
-    end
-  end
+  kq_capture u_capture (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .now              (now),
+      .m_axi_awid       (m_axi_awid),
+      .m_axi_awaddr     (m_axi_awaddr),
+      .m_axi_awlen      (m_axi_awlen),
+      .m_axi_awsize     (m_axi_awsize),
+      .m_axi_awburst    (m_axi_awburst),
+      .m_axi_awcache    (m_axi_awcache),
+      .m_axi_awprot     (m_axi_awprot),
+      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awready    (m_axi_awready),
+      .m_axi_wdata      (m_axi_wdata),
+      .m_axi_wstrb      (m_axi_wstrb),
+      .m_axi_wlast      (m_axi_wlast),
+      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wready     (m_axi_wready),
+      .m_axi_bid        (m_axi_bid),
+      .m_axi_bresp      (m_axi_bresp),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bready     (m_axi_bready),
+      .capture_valid    (capture_valid),
+      .capture_last     (capture_last),
+      .capture_index    (capture_index),
+      .capture_bit      (capture_bit),
+      .capture_tag      (capture_tag),
+      .capture_samples  (capture_samples),
+      .results          (result_bus),
+      .regs             (reg_bus[RegCapture]),
+      .err              (err_bus[SRC_CAPTURE]),
+      .capture_threshold(capture_threshold),
+      .capture_overflow (capture_overflow),
+      .capture_error    (capture_error)
+  );
 
 endmodule
