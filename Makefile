@@ -26,6 +26,10 @@ test:
 mutants:
 	python3 scripts/mutants.py run
 
+.PHONY: synth
+synth:
+	SYN_TOP=$(or $(SYN_TOP),$(TOP)) SYN_DIR=$(BUILD)/syn bash syn/synth.sh
+
 # Lint and elab count as one check each. Test and mutant counts come from their
 # closing lines, and a step that ends without one counts as one failure.
 ci:
