@@ -71,7 +71,7 @@ The findings are listed below.
      - high
      - Capture reset and the error stop drain every burst and response. The
        pointer advances over OKAY records only.
-     - not written yet (capture not built)
+     - ``capture_drain``
    * - DR-07
      - A skew write on a running channel replayed 160 samples, and window
        settings changed under an open window.

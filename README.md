@@ -25,6 +25,7 @@ Software sees the block through `sw/kq_regs.h`.
                               +-------^----------------------------+-------------+
                               outcomes|                RDO requests|
  adc x2 -> kq_ro_demod x2 -> results -> kq_meas (outcome register) and kq_stats
+                                      -> kq_capture -> AXI4 master
  every unit -> error events -> kq_errlog -> registers, irq_o
 ```
 
@@ -55,6 +56,9 @@ testbench.
   pair correlators.
 * Host: AXI4-Lite registers with locks, AXI4 memory port with INCR and FIXED
   bursts, byte strobes and read-modify-write, timestamped error log, `irq_o`.
+* Capture: raw window samples and integrated results written as 32-byte
+  records into a host ring buffer over the AXI4 master, with drops counted,
+  error stop and drain.
 
 ## Layout
 
@@ -92,8 +96,9 @@ Each figure below names the make target and test that measured it.
 
 ## Known issues
 
-* The capture engine is not wired into the top level in this release. The
-  capture master keeps AWVALID and WVALID low.
+* Capture is tested in its own testbench (`capture_exact`, `capture_drain`)
+  but not yet at the top level, because the top-level model does not include
+  it.
 * Timing has not been closed: `make synth` is set up but has not finished on
   the full design, so no slack figure is reported.
 * `make pnr` is not set up, so no unit has been routed.
@@ -109,9 +114,8 @@ Each figure below names the make target and test that measured it.
   The REJECTED and STALE counters still count all of them.
 * The envelope memory tracks one open read-modify-write, so the memory port
   limits partial-line writes to one line every four cycles per target.
-* The mutant table holds 24 rows, 19 of them in control logic, against the
-  requirement of half. The six rows still to draw (measurement, statistics
-  and capture) are to be drawn as datapath faults.
+* The mutant table holds 30 rows, 19 of them in control logic, against the
+  requirement of half.
 * A skipped conditional on an off RF channel with non-zero offsets is not
   checked at the top level, because the top-level model does not include the
   conditioning coefficients yet.
