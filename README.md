@@ -92,26 +92,36 @@ Each figure below names the make target and test that measured it.
 | Discriminator agreement, reflectometry, 10,000 shots | 99.99 %, worst disagreement 0.198 LSB | 99.9 %, 1 LSB | `make test` (`readout_agreement`) |
 | Discriminator agreement, charge sensing, 10,000 shots | 100 % | 99.9 %, 1 LSB | `make test` (`readout_agreement`) |
 | Bias-tee pulse flatness after the IIR (time constant 4,096 samples) | 5.8 % tilt | 12.2 % derived bound | `make test` (`condchain_scipy`) |
-| Mutants killed | 23 of 23 active rows, 1 more row waived | every active row, at most 2 waived | `make mutants` |
+| Mutants killed | 29 of 29 active rows, 1 more row waived | every active row, at most 2 waived | `make mutants` |
+| Worst setup slack at the slow corner before placement, one channel with its conditioning chain | +775.7 ps, 459,890 cells | no negative slack | `make synth SYN_TOP=kq_channel` |
+| Worst setup slack at the slow corner before placement, full design without the matrix, FIR and IIR | +156.4 ps, 1,053,466 cells | no negative slack | `make synth` on an earlier commit |
 
 ## Known issues
 
 * Capture is tested in its own testbench (`capture_exact`, `capture_drain`)
   but not yet at the top level, because the top-level model does not include
   it.
-* Timing has not been closed: `make synth` is set up but has not finished on
-  the full design, so no slack figure is reported.
+* `make synth` has not been run on the full design with the conditioning
+  chain, because each channel's chain alone is about 360,000 cells and the run
+  would take several hours. The slack figures above carry no wire delay. The
+  worst path (+156.4 ps) runs from the issue queue through the RDO arbiter and
+  the pending flags back into the condition decision of every channel, and is
+  likely to fail after placement.
 * `make pnr` is not set up, so no unit has been routed.
 * The IIR state has no fractional bits, so each section rounds its products to
   a whole output LSB. A long bias-tee correction therefore keeps a residual
   tilt (5.8 % in `condchain_scipy`).
-* The pending flags that the channels see come from the RDO announce of the
-  same cycle through the arbiter, a long combinational path across channels
-  that synthesis has not yet timed.
 * When several triggers reject a glitch in the same cycle, only the lowest is
   logged. Every trigger still counts its own glitch.
 * When several measurement events fall in one cycle, only the first is logged.
   The REJECTED and STALE counters still count all of them.
+* When two valid results with the same value reach one bit in the same cycle
+  and one of them is stale, the statistics add the sums of the lower input,
+  which may be the stale one. The statistics test avoids this case.
+* The memory-map and register offsets of the readout, measurement,
+  statistics, capture and conditioning blocks are defined inside their units
+  and in `sw/kq_regs.h`, not in `kq_pkg`, so `sw_header` cannot check them
+  against the package.
 * The envelope memory tracks one open read-modify-write, so the memory port
   limits partial-line writes to one line every four cycles per target.
 * The mutant table holds 30 rows, 19 of them in control logic, against the
