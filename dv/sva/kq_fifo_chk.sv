@@ -92,6 +92,39 @@ module kq_fifo_chk #(
   assert property (empty && push |=> !empty && pop_data == $past(push_data))
   else $error("kq_fifo_chk: pushed word did not fall through");
 
+  // ===========================================================================
+  // Order of words
+  // ===========================================================================
+
+  // A shadow queue of the accepted words, so a word lost, duplicated or
+  // overtaken shows at the pop that should have returned it.
+  logic [Width-1:0] shadow[Depth];
+  int unsigned shadow_head;
+  int unsigned shadow_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_head  <= 0;
+      shadow_count <= 0;
+    end else begin
+      if (push_accept) begin
+        shadow[(shadow_head + shadow_count) % Depth] <= push_data;
+      end
+      if (pop_accept) begin
+        shadow_head <= (shadow_head + 1) % Depth;
+      end
+      shadow_count <= shadow_count + 32'(push_accept) - 32'(pop_accept);
+    end
+  end
+
+  a_order :
+  assert property (pop_accept |-> pop_data == shadow[shadow_head])
+  else $error("kq_fifo_chk: word popped out of order");
+
+  a_shadow_count :
+  assert property (int'(count) == int'(shadow_count))
+  else $error("kq_fifo_chk: count differs from the accepted words");
+
 endmodule
 
 bind kq_fifo kq_fifo_chk #(
