@@ -12,7 +12,7 @@ BUILD := build
 
 export TMPDIR := /tmp
 
-.PHONY: lint elab test formal mutants ci
+.PHONY: lint elab test coverage formal mutants ci
 
 lint:
 	TOP=$(TOP) SIM_F=$(SIM_F) SVA_F=$(SVA_F) bash scripts/lint.sh
@@ -22,6 +22,9 @@ elab:
 
 test:
 	python3 scripts/run_tests.py --logs $(BUILD)/logs
+
+coverage:
+	python3 scripts/coverage.py --work $(BUILD)/coverage
 
 formal:
 	FORMAL_DIR=$(BUILD)/formal bash scripts/formal.sh
@@ -38,7 +41,7 @@ synth:
 ci:
 	@mkdir -p $(BUILD)/logs; \
 	passed=0; failed=0; \
-	for step in lint elab test formal mutants; do \
+	for step in lint elab test coverage formal mutants; do \
 	  $(MAKE) --no-print-directory $$step 2>&1 | tee $(BUILD)/logs/ci_$$step.out; \
 	  status=$${PIPESTATUS[0]}; \
 	  counts=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/logs/ci_$$step.out | tail -n 1); \

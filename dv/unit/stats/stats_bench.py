@@ -7,6 +7,7 @@ import argparse
 import os
 import random
 import subprocess
+import uuid
 import sys
 from concurrent.futures import ProcessPoolExecutor
 from pathlib import Path
@@ -51,6 +52,14 @@ class Plan:
     def read_joints(self, cycle, correlator):
         for k in range(model.NUM_JOINTS):
             self.request(cycle + HOST_SPACING * k, 0, JOINT + 16 * correlator + 4 * k)
+
+
+def coverage_args(name):
+    """Name a coverage file of its own for this run when coverage is collected."""
+    directory = os.environ.get("KQ_COVERAGE_DIR")
+    if not directory:
+        return []
+    return [f"+verilator+coverage+file+{directory}/{name}.{uuid.uuid4().hex}.dat"]
 
 
 def random_sum(rng, extreme):
@@ -334,7 +343,8 @@ class Run:
 def run_bench(bench, path, data):
     """Run the bench on one record file; return (ok, report lines)."""
     Path(path).write_bytes(data)
-    out = subprocess.run([bench, "+verilator+rand+reset+2", f"+stim={path}"],
+    out = subprocess.run([bench, "+verilator+rand+reset+2", f"+stim={path}",
+                          *coverage_args("kq_stats_tb")],
                          capture_output=True, text=True)
     text = out.stdout + out.stderr
     verdicts = [line for line in text.splitlines() if line.startswith(("PASS", "FAIL"))]
