@@ -19,4 +19,5 @@ dv/sva/kq_iir_chk.sv
 dv/sva/kq_stats_chk.sv
 dv/sva/kq_charge_sense_chk.sv
 dv/sva/kq_capture_chk.sv
+dv/sva/kq_cap_admit_chk.sv
 dv/sva/kq_axi_master_chk.sv

@@ -1,0 +1,22 @@
+# kq_cap_admit: no record is allocated over unread ring data (one record slot
+# stays free), the FIFO and the staging queue never overflow, and every
+# completed record is admitted or counted as dropped.
+# Unbounded proof by k-induction (smtbmc yices, induction depth 6), ring sizes
+# 4 KB to 64 KB, four record sources, host read pointer over committed records.
+
+[options]
+mode prove
+depth 6
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top kq_cap_admit_formal kq_pkg.sv kq_capture_pkg.sv kq_cap_admit.sv kq_cap_admit_formal.sv
+prep -top kq_cap_admit_formal
+
+[files]
+../../../rtl/common/kq_pkg.sv
+../../../rtl/capture/kq_capture_pkg.sv
+../../../rtl/capture/kq_cap_admit.sv
+kq_cap_admit_formal.sv

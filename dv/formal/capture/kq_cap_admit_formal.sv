@@ -1,0 +1,165 @@
+// =============================================================================
+// kq_cap_admit_formal.sv : ring and FIFO room proof of the capture admission
+// =============================================================================
+
+module kq_cap_admit_formal
+  import kq_pkg::*;
+  import kq_capture_pkg::*;
+(
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic    [    NumSources-1:0]              complete,
+    input record_t                                   records     [NumSources],
+    input logic                                      accepting,
+    input logic                                      draining,
+    input logic    [     SizeWidth-1:0]              size,
+    input logic    [   OffsetWidth-1:0]              rptr_step,
+    input logic    [              1:0]               read_step,
+    input logic                                      flush,
+    input logic    [   OffsetWidth-1:0]              wptr_step
+);
+
+  localparam int RecordShift = $clog2(RecordBytes);
+
+  logic [DropCountWidth-1:0] drop_count;
+  logic                      queued;
+  logic [   OffsetWidth-1:0] mask;
+  logic [   OffsetWidth-1:0] rptr;
+  logic [  FifoPtrWidth-1:0] read_ptr;
+  logic [   OffsetWidth-1:0] flush_offset;
+  logic                      write_en;
+  logic [ FifoAddrWidth-1:0] write_addr;
+  logic [  CapDataWidth-1:0] write_data;
+  logic [  FifoPtrWidth-1:0] commit_ptr;
+  logic [  FifoPtrWidth-1:0] alloc_ptr;
+  logic                      writing;
+
+  kq_cap_admit u_admit (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .complete    (complete),
+      .records     (records),
+      .drop_count  (drop_count),
+      .queued      (queued),
+      .accepting   (accepting),
+      .draining    (draining),
+      .mask        (mask),
+      .rptr        (rptr),
+      .read_ptr    (read_ptr),
+      .flush       (flush),
+      .flush_offset(flush_offset),
+      .write_en    (write_en),
+      .write_addr  (write_addr),
+      .write_data  (write_data),
+      .commit_ptr  (commit_ptr),
+      .alloc_ptr   (alloc_ptr),
+      .writing     (writing)
+  );
+
+  // ===========================================================================
+  // Host and engine around the admission
+  // ===========================================================================
+
+  // Reference offsets: alloc advances by the admitted records, the committed
+  // write pointer follows it, and the host read pointer follows that. A drain
+  // flush returns the allocation to the committed pointer.
+  logic [OffsetWidth-1:0] alloc;
+  logic [OffsetWidth-1:0] wptr;
+  logic [OffsetWidth-1:0] held;
+  logic [OffsetWidth-1:0] unread;
+  logic [OffsetWidth-1:0] uncommitted;
+
+  assign mask = ring_mask(size);
+  assign held = (alloc - rptr) & mask;
+  assign unread = (wptr - rptr) & mask;
+  assign uncommitted = (alloc - wptr) & mask;
+  assign flush_offset = wptr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc    <= '0;
+      wptr     <= '0;
+      rptr     <= '0;
+      read_ptr <= '0;
+    end else begin
+      alloc    <= ((flush ? flush_offset : alloc) +
+                   (OffsetWidth'(u_admit.admitted) << RecordShift)) & mask;
+      wptr     <= flush ? wptr : (wptr + (wptr_step << RecordShift)) & mask;
+      rptr     <= (rptr + (rptr_step << RecordShift)) & mask;
+      read_ptr <= flush ? '0 : read_ptr + FifoPtrWidth'(read_step);
+    end
+  end
+
+  // ===========================================================================
+  // Assumptions
+  // ===========================================================================
+
+  logic past_valid = 1'b0;
+
+  always_ff @(posedge clk) begin
+    past_valid <= 1'b1;
+  end
+
+  always_comb begin
+    if (!past_valid) begin
+      assume (!rst_n);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (past_valid) begin
+      // ring size fixed while capturing, from 4 KB to 64 KB here
+      assume (size == $past(size));
+      assume (size >= SizeWidth'(SizeMin) && size <= SizeWidth'(16));
+
+      // Records are committed behind the allocation, the host reads whole
+      // committed records, and the FIFO is read only up to the written beats.
+      assume (wptr_step <= (OffsetWidth'(1) << (OffsetWidth - RecordShift - 1)));
+      assume (rptr_step <= (OffsetWidth'(1) << (OffsetWidth - RecordShift - 1)));
+      assume ((wptr_step << RecordShift) <= uncommitted);
+      assume ((rptr_step << RecordShift) <= unread);
+      assume (FifoPtrWidth'(read_step) <= FifoPtrWidth'(commit_ptr - read_ptr));
+
+      // the flush ends a drain, which holds the FIFO write port
+      assume (!flush || (draining && $past(draining)));
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (past_valid && rst_n && $past(rst_n)) begin
+      // the engine's allocation is the reference offset
+      assert (u_admit.alloc_q == alloc);
+
+      // no record is written over unread data: one record slot stays free
+      assert (held <= mask + 1 - OffsetWidth'(RecordBytes));
+
+      // the FIFO and the staging queue never overflow
+      assert (FifoPtrWidth'(alloc_ptr - read_ptr) <= FifoPtrWidth'(FifoDepth));
+      assert (u_admit.stage_used <= 4'(8));
+
+      // pointer bookkeeping behind the room counts
+      assert (FifoPtrWidth'(alloc_ptr - u_admit.write_ptr) ==
+              FifoPtrWidth'(2 * u_admit.stage_used));
+      assert (u_admit.write_ptr - commit_ptr == (u_admit.second_q ? FifoPtrWidth'(2) : '0));
+      assert (FifoPtrWidth'(commit_ptr - read_ptr) <= FifoPtrWidth'(FifoDepth));
+      assert (u_admit.held_q == ($past(flush) ? ($past(wptr) - $past(rptr)) & mask :
+                                 $past(held)));
+      assert (unread <= held);
+      assert (held + (OffsetWidth'(u_admit.ring_room) << RecordShift) <=
+              mask + 1 - OffsetWidth'(RecordBytes));
+      assert (uncommitted <= held);
+
+      // every completed record is admitted or counted as dropped
+      assert (int'(drop_count) + int'(u_admit.admitted_q) == $countones($past(complete)));
+
+      // reachable: records held in the ring while others drop
+      cover (held >= OffsetWidth'(8 * RecordBytes) && drop_count != '0);
+      cover (drop_count != '0 && accepting);
+    end
+  end
+
+endmodule
