@@ -8,8 +8,8 @@ Kembs-QCU Specification
 Kembs-QCU is an eight-channel, instruction-driven qubit control and readout
 sequencer. Every channel runs its own program from on-chip memory and builds
 each pulse from the parameters of its instructions: a numerically controlled
-oscillator (NCO) with four phase frames, an envelope read from a shared
-envelope memory with integer stretch and linear interpolation, amplitude
+oscillator (NCO) with four phase frames, an envelope read from the channel's
+copy of the envelope memory with integer stretch and linear interpolation, amplitude
 scaling, and an output conditioning chain. Each channel drives two DAC lanes
 (I and Q) with four 16-bit samples per clock cycle. Two readout inputs take two
 16-bit ADC samples per cycle each, and their single-shot outcomes are fed back
@@ -807,9 +807,17 @@ Capture FIFO       64 x 128                                     2 x 64x64
 
 Instruction *a* of a bank is held in line *a* / 4 at bits 64 (*a* mod 4) + 63
 to 64 (*a* mod 4). Envelope sample *x* is held in line *x* / 16 at bits
-16 (*x* mod 16) + 15 to 16 (*x* mod 16). Every channel reads its own copy of
-the envelope memory, so eight channels can each start a new envelope in every
-cycle. Host writes update all copies together.
+16 (*x* mod 16) + 15 to 16 (*x* mod 16).
+
+Every channel holds a copy of the envelope memory, of the descriptor table and
+of the envelope count inside its own ``kq_channel``, as it holds its program
+banks. Eight channels can therefore each start a new envelope in every cycle,
+and no envelope read or descriptor lookup leaves the channel. A host access to
+the envelope memory or the descriptor table leaves the memory port registers
+and reaches all eight copies in the same cycle, so every write, including the
+write half of a read-modify-write, lands in all copies together. Host reads
+are answered by the copy of channel 0. The copies take the envelope count from
+the ENV_COUNT register one cycle after it is written.
 
 9.2 Host access rules
 ---------------------
@@ -834,6 +842,12 @@ descriptor table         while no channel is busy
 weight memory            while its input is in host-update mode (writes)
 =======================  ======================================================
 
+The envelope lock is registered at the top level from the busy states and the
+prime pulses of the time base, and the copies judge each access against it. A
+prime counts as busy, so the lock is taken at the copies in the cycle the first
+channel becomes busy. It is released one cycle after the last channel leaves
+busy, and an access in that cycle completes with SLVERR.
+
 9.3 Locked settings
 -------------------
 
@@ -847,7 +861,7 @@ Setting                                  Locked while
 =======================================  =========================================
 skew, RF/DC mode, slew rate              the channel is busy
 active bank select                       the channel is busy or a swap is armed
-envelope count                           any channel is busy
+envelope count                           any channel is busy or being primed
 trigger filter width                     a channel waits in SYNC on the trigger
 RO_DELAY, input mode, readout NCO
 frequency, discrimination sets           the input has a window scheduled or open

@@ -6,6 +6,7 @@ dv/sva/kq_barrier_chk.sv
 dv/sva/kq_nco_chk.sv
 dv/sva/kq_env_chk.sv
 dv/sva/kq_env_mem_chk.sv
+dv/sva/kq_env_host_chk.sv
 dv/sva/kq_cond_chk.sv
 dv/sva/kq_ch_regs_chk.sv
 dv/sva/kq_host_regs_chk.sv

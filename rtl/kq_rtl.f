@@ -5,6 +5,7 @@ rtl/common/kq_instr_if.sv
 rtl/common/kq_ctrl_if.sv
 rtl/common/kq_iq_if.sv
 rtl/common/kq_env_if.sv
+rtl/common/kq_env_share_if.sv
 rtl/common/kq_start_if.sv
 rtl/common/kq_run_if.sv
 rtl/common/kq_trig_if.sv
@@ -27,6 +28,7 @@ rtl/nco/kq_sincos.sv
 rtl/nco/kq_nco.sv
 rtl/env/kq_env.sv
 rtl/env/kq_env_mem.sv
+rtl/env/kq_env_host.sv
 rtl/cond/kq_qmc.sv
 rtl/cond/kq_fir_leaf.sv
 rtl/cond/kq_fir.sv

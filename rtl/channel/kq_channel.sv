@@ -12,8 +12,8 @@ module kq_channel
 
     kq_reg_if.slave       regs,
     kq_mem_if.slave       prog_mem,
-    kq_env_if.engine      env_rd,
-    kq_env_if.decoder     env_desc,
+    kq_mem_if.slave       env_mem,
+    kq_env_share_if.copy  env_share,
     kq_start_if.channel   start,
     kq_trig_if.channel    trig,
     kq_bar_if.channel     bar,
@@ -33,6 +33,7 @@ module kq_channel
   localparam int IirSections = 2;
 
   kq_instr_if instr_bus ();
+  kq_env_if env_bus ();
   kq_ctrl_if ctrl_bus ();
   kq_iq_if #(.Width(SincosWidth)) phasor ();
   kq_iq_if #(.Width(SampleWidth)) mixed ();
@@ -119,7 +120,7 @@ module kq_channel
       .fetch_swap      (fetch_swap),
       .fetch_busy      (fetch_busy),
       .fetch_swap_ready(swap_ready),
-      .env             (env_desc),
+      .env             (env_bus),
       .instr           (instr_bus)
   );
 
@@ -172,11 +173,21 @@ module kq_channel
       .phasor       (phasor)
   );
 
+  kq_env_mem #(
+      .Responder(ChannelIndex == 0)
+  ) u_env_mem (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .env  (env_bus),
+      .host (env_mem),
+      .share(env_share)
+  );
+
   kq_env u_env (
       .clk    (clk),
       .rst_n  (rst_n),
       .ctrl   (ctrl_bus),
-      .env_rd (env_rd),
+      .env_rd (env_bus),
       .phasor (phasor),
       .dc_mode(dc_mode),
       .slew   (slew),

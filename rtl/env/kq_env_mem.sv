@@ -1,16 +1,17 @@
 // =============================================================================
-// kq_env_mem.sv : envelope copies, descriptor table and ENV_COUNT
+// kq_env_mem.sv : one channel's envelope copy and descriptor table
 // =============================================================================
 
 module kq_env_mem
   import kq_pkg::*;
-(
-    input logic             clk,
-    input logic             rst_n,
-          kq_env_if.memory  env  [NumChannels],
-          kq_mem_if.slave   host,
-          kq_reg_if.slave   regs,
-          kq_run_if.monitor run
+#(
+    parameter bit Responder = 1'b1
+) (
+    input logic                clk,
+    input logic                rst_n,
+          kq_env_if.memory     env,
+          kq_mem_if.slave      host,
+          kq_env_share_if.copy share
 );
 
   // ===========================================================================
@@ -51,7 +52,6 @@ module kq_env_mem
   // Host access rules
   // ===========================================================================
 
-  logic                        busy_any;
   logic                        host_desc;
   logic [        RowWidth-1:0] host_row;
   logic [   MacroSelWidth-1:0] host_macro;
@@ -65,16 +65,17 @@ module kq_env_mem
   logic                        desc_write;
   logic                        desc_read;
 
-  assign busy_any = |run.busy;
   assign host_desc = host.line[DescSelectBit];
   assign host_row = host.line[EnvLineAddrWidth-1:MacroSelWidth];
   assign host_macro = host.line[MacroSelWidth-1:0];
   assign host_desc_line = host.line[DescLineWidth-1:0];
 
-  // The write half of an accepted read-modify-write passes even if a channel became busy.
+  // Every copy sees the same requests and the same lock, so all of them take
+  // the same decisions. The write half of an accepted read-modify-write passes
+  // even if the lock was taken since.
   assign rmw_finish = host.valid && host.write && host.rmw && rmw_open_q &&
       (host.line == rmw_line_q);
-  assign host_accept = host.valid && (!busy_any || rmw_finish);
+  assign host_accept = host.valid && (!share.locked || rmw_finish);
   assign env_write = host_accept && !host_desc && host.write;
   assign env_read = host_accept && !host_desc && !host.write;
   assign desc_write = host_accept && host_desc && host.write;
@@ -93,91 +94,89 @@ module kq_env_mem
   end
 
   // ===========================================================================
-  // Envelope copies
+  // Envelope copy
   // ===========================================================================
 
-  logic                        engine_valid[NumChannels];
-  logic [EnvLineAddrWidth-1:0] engine_line [NumChannels];
+  logic                        engine_valid;
+  logic [EnvLineAddrWidth-1:0] engine_line;
+  logic [   MacroSelWidth-1:0] first;
+  logic [   MacroSelWidth-1:0] second;
+  logic [        RowWidth-1:0] row;
+  logic                        wrap;
 
-  logic                        macro_en    [NumChannels] [EnvMacros];
-  logic                        macro_write [NumChannels] [EnvMacros];
-  logic [        RowWidth-1:0] macro_addr  [NumChannels] [EnvMacros];
-  logic [       LineWidth-1:0] macro_rdata [NumChannels] [EnvMacros];
+  logic                        macro_en     [EnvMacros];
+  logic                        macro_write  [EnvMacros];
+  logic [        RowWidth-1:0] macro_addr   [EnvMacros];
+  logic [       LineWidth-1:0] macro_rdata  [EnvMacros];
 
-  logic [   MacroSelWidth-1:0] first_q     [NumChannels];
-  logic                        pending_q   [NumChannels];
-  logic [     2*LineWidth-1:0] rd_data_q   [NumChannels];
+  logic [   MacroSelWidth-1:0] first_q;
+  logic                        pending_q;
+  logic [     2*LineWidth-1:0] rd_data_q;
 
-  for (genvar c = 0; c < NumChannels; c++) begin : g_copy
-    logic [MacroSelWidth-1:0] first;
-    logic [MacroSelWidth-1:0] second;
-    logic [     RowWidth-1:0] row;
-    logic                     wrap;
+  assign engine_valid = env.rd_valid;
+  assign engine_line  = env.rd_line;
+  assign first        = engine_line[MacroSelWidth-1:0];
+  assign second       = first + 1'b1;
+  assign row          = engine_line[EnvLineAddrWidth-1:MacroSelWidth];
+  assign wrap         = (first == MacroSelWidth'(EnvMacros - 1));
 
-    assign engine_valid[c] = env[c].rd_valid;
-    assign engine_line[c]  = env[c].rd_line;
-    assign first           = engine_line[c][MacroSelWidth-1:0];
-    assign second          = first + 1'b1;
-    assign row             = engine_line[c][EnvLineAddrWidth-1:MacroSelWidth];
-    assign wrap            = (first == MacroSelWidth'(EnvMacros - 1));
+  // Line L sits in macro L mod 4, so lines L and L+1 always use two macros and only
+  // macro 0 can need the next row. Host reads use the macros of the responding copy only.
+  for (genvar m = 0; m < EnvMacros; m++) begin : g_macro
+    logic host_hit;
+    logic engine_hit;
 
-    // Line L sits in macro L mod 4, so lines L and L+1 always use two macros and only
-    // macro 0 can need the next row.
-    for (genvar m = 0; m < EnvMacros; m++) begin : g_macro
-      logic host_hit;
-      logic engine_hit;
+    assign host_hit = (env_write || (env_read && Responder)) && (host_macro == MacroSelWidth'(m));
+    assign engine_hit = engine_valid &&
+        ((first == MacroSelWidth'(m)) || (second == MacroSelWidth'(m)));
 
-      assign host_hit = (env_write || (env_read && c == 0)) && (host_macro == MacroSelWidth'(m));
-      assign engine_hit = engine_valid[c] &&
-          ((first == MacroSelWidth'(m)) || (second == MacroSelWidth'(m)));
-
-      assign macro_en[c][m] = host_hit || engine_hit;
-      assign macro_write[c][m] = host_hit && host.write;
-      if (m == 0) begin : g_wrap
-        assign macro_addr[c][m] = host_hit ? host_row : row + RowWidth'(wrap);
-      end else begin : g_same_row
-        assign macro_addr[c][m] = host_hit ? host_row : row;
-      end
-
-      kq_ram_sp #(
-          .Depth(EnvMacroDepth),
-          .Width(LineWidth)
-      ) u_ram (
-          .clk  (clk),
-          .en   (macro_en[c][m]),
-          .write(macro_write[c][m]),
-          .addr (macro_addr[c][m]),
-          .wdata(host.wdata),
-          .rdata(macro_rdata[c][m])
-      );
+    assign macro_en[m] = host_hit || engine_hit;
+    assign macro_write[m] = host_hit && host.write;
+    if (m == 0) begin : g_wrap
+      assign macro_addr[m] = host_hit ? host_row : row + RowWidth'(wrap);
+    end else begin : g_same_row
+      assign macro_addr[m] = host_hit ? host_row : row;
     end
 
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        pending_q[c] <= 1'b0;
-        first_q[c]   <= '0;
-      end else begin
-        pending_q[c] <= engine_valid[c];
-        first_q[c]   <= first;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (pending_q[c]) begin
-        rd_data_q[c] <= {macro_rdata[c][first_q[c]+1'b1], macro_rdata[c][first_q[c]]};
-      end
-    end
-
-    assign env[c].rd_data = rd_data_q[c];
+    kq_ram_sp #(
+        .Depth(EnvMacroDepth),
+        .Width(LineWidth)
+    ) u_ram (
+        .clk  (clk),
+        .en   (macro_en[m]),
+        .write(macro_write[m]),
+        .addr (macro_addr[m]),
+        .wdata(host.wdata),
+        .rdata(macro_rdata[m])
+    );
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+      first_q   <= '0;
+    end else begin
+      pending_q <= engine_valid;
+      first_q   <= first;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pending_q) begin
+      rd_data_q <= {macro_rdata[first_q+1'b1], macro_rdata[first_q]};
+    end
+  end
+
+  assign env.rd_data = rd_data_q;
+
   // ===========================================================================
-  // Descriptor table
+  // Descriptor table and count
   // ===========================================================================
 
-  entry_t                                   entry_q    [1:NumEnvIds-1];
-  env_desc_t [NumEnvIds-1:0]                desc_table;
-  logic      [DescLines-1:0][LineWidth-1:0] desc_lines;
+  entry_t                                    entry_q    [1:NumEnvIds-1];
+  env_desc_t [ NumEnvIds-1:0]                desc_table;
+  logic      [ DescLines-1:0][LineWidth-1:0] desc_lines;
+  logic      [EnvIdWidth-1:0]                count_q;
 
   // Unwritten entries read as length 0, which the decoder rejects as out of range.
   for (genvar id = 1; id < NumEnvIds; id++) begin : g_entry
@@ -213,97 +212,78 @@ module kq_env_mem
       };
   assign desc_lines[0][EntryWidth-1:0] = '0;
 
-  // ===========================================================================
-  // ENV_COUNT
-  // ===========================================================================
-
-  logic                  reg_hit;
-  logic [EnvIdWidth-1:0] count_q;
-
-  assign reg_hit = regs.valid && (regs.addr[7:2] == RegEnvCount[7:2]);
-
-  // The window base is matched upstream, and the other data and strobe bits are ignored.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_reg_bits;
-  assign unused_reg_bits = ^{regs.addr[15:8], regs.addr[1:0], regs.wdata[31:EnvIdWidth],
-                             regs.wstrb[3:1]};
-  /* verilator lint_on UNUSEDSIGNAL */
-
+  // The count is registered again here so that the decoder reads a local flop.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count_q <= '0;
-    end else if (reg_hit && regs.write && !busy_any && regs.wstrb[0]) begin
-      count_q <= regs.wdata[EnvIdWidth-1:0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      regs.ack        <= 1'b0;
-      regs.error      <= 1'b0;
-      regs.error_code <= ERR_NONE;
-      regs.rdata      <= '0;
     end else begin
-      regs.ack        <= reg_hit;
-      regs.error      <= reg_hit && regs.write && busy_any;
-      regs.error_code <= (reg_hit && regs.write && busy_any) ? ERR_REG_LOCKED : ERR_NONE;
-      regs.rdata      <= (reg_hit && !regs.write) ? RegDataWidth'(count_q) : '0;
+      count_q <= share.count;
     end
   end
 
-  for (genvar c = 0; c < NumChannels; c++) begin : g_table
-    assign env[c].desc  = desc_table;
-    assign env[c].count = count_q;
-  end
+  assign env.desc  = desc_table;
+  assign env.count = count_q;
 
   // ===========================================================================
   // Host responses
   // ===========================================================================
 
-  logic                     rsp_valid_q;
-  logic                     rsp_error_q;
-  logic                     env_read_q;
-  logic                     desc_read_q;
-  logic [MacroSelWidth-1:0] host_macro_q;
-  logic [DescLineWidth-1:0] host_desc_line_q;
+  if (Responder) begin : g_responder
+    logic                     rsp_valid_q;
+    logic                     rsp_error_q;
+    logic                     env_read_q;
+    logic                     desc_read_q;
+    logic [MacroSelWidth-1:0] host_macro_q;
+    logic [DescLineWidth-1:0] host_desc_line_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rsp_valid_q <= 1'b0;
-      rsp_error_q <= 1'b0;
-      env_read_q  <= 1'b0;
-      desc_read_q <= 1'b0;
-    end else begin
-      rsp_valid_q <= host.valid;
-      rsp_error_q <= host.valid && !host_accept;
-      env_read_q  <= env_read;
-      desc_read_q <= desc_read;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    host_macro_q     <= host_macro;
-    host_desc_line_q <= host_desc_line;
-  end
-
-  // The table is read a cycle after the request, which still gives the requested value because
-  // a write in that cycle only lands at its end.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      host.rsp_valid <= 1'b0;
-      host.rsp_error <= 1'b0;
-      host.rsp_rdata <= '0;
-    end else begin
-      host.rsp_valid <= rsp_valid_q;
-      host.rsp_error <= rsp_error_q;
-      if (env_read_q) begin
-        host.rsp_rdata <= macro_rdata[0][host_macro_q];
-      end else if (desc_read_q) begin
-        host.rsp_rdata <= desc_lines[host_desc_line_q];
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        rsp_valid_q <= 1'b0;
+        rsp_error_q <= 1'b0;
+        env_read_q  <= 1'b0;
+        desc_read_q <= 1'b0;
       end else begin
-        host.rsp_rdata <= '0;
+        rsp_valid_q <= host.valid;
+        rsp_error_q <= host.valid && !host_accept;
+        env_read_q  <= env_read;
+        desc_read_q <= desc_read;
       end
     end
+
+    always_ff @(posedge clk) begin
+      host_macro_q     <= host_macro;
+      host_desc_line_q <= host_desc_line;
+    end
+
+    // The table is read a cycle after the request, which still gives the requested value
+    // because a write in that cycle only lands at its end.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        host.rsp_valid <= 1'b0;
+        host.rsp_error <= 1'b0;
+        host.rsp_rdata <= '0;
+      end else begin
+        host.rsp_valid <= rsp_valid_q;
+        host.rsp_error <= rsp_error_q;
+        if (env_read_q) begin
+          host.rsp_rdata <= macro_rdata[host_macro_q];
+        end else if (desc_read_q) begin
+          host.rsp_rdata <= desc_lines[host_desc_line_q];
+        end else begin
+          host.rsp_rdata <= '0;
+        end
+      end
+    end
+  end else begin : g_silent
+    assign host.rsp_valid = 1'b0;
+    assign host.rsp_error = 1'b0;
+    assign host.rsp_rdata = '0;
+
+    // Only the responding copy reads the table back.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_read_path;
+    assign unused_read_path = ^{desc_read, desc_lines};
+    /* verilator lint_on UNUSEDSIGNAL */
   end
 
   assign host.rsp_reset = 1'b0;

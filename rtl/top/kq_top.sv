@@ -147,7 +147,8 @@ module kq_top
   kq_mem_if weight_mem[NumInputs] ();
   kq_window_if window_bus[NumInputs] ();
   kq_result_if result_bus[NumInputs] ();
-  kq_env_if env_bus[NumChannels] ();
+  kq_mem_if env_copy_bus[NumChannels] ();
+  kq_env_share_if env_share ();
   kq_start_if start_bus[NumChannels] ();
   kq_trig_if trig_bus[NumChannels] ();
   kq_bar_if bar_bus[NumChannels] ();
@@ -275,16 +276,24 @@ module kq_top
   );
 
   // ===========================================================================
-  // Envelope memory
+  // Envelope lock, count and host fan-out
   // ===========================================================================
 
-  kq_env_mem u_env_mem (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .env  (env_bus),
-      .host (env_mem_bus),
-      .regs (reg_bus[RegEnv]),
-      .run  (run_bus)
+  logic [NumChannels-1:0] channel_prime;
+
+  for (genvar c = 0; c < NumChannels; c++) begin : g_prime
+    assign channel_prime[c] = start_bus[c].prime;
+  end
+
+  kq_env_host u_env_host (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .prime (channel_prime),
+      .run   (run_bus),
+      .regs  (reg_bus[RegEnv]),
+      .host  (env_mem_bus),
+      .copies(env_copy_bus),
+      .share (env_share)
   );
 
   // ===========================================================================
@@ -295,20 +304,20 @@ module kq_top
     kq_channel #(
         .ChannelIndex(c)
     ) u_channel (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .regs    (reg_bus[RegChannel0+c]),
-        .prog_mem(prog_mem[c]),
-        .env_rd  (env_bus[c]),
-        .env_desc(env_bus[c]),
-        .start   (start_bus[c]),
-        .trig    (trig_bus[c]),
-        .bar     (bar_bus[c]),
-        .rdo     (rdo_bus[c]),
-        .outcome (outcome_bus),
-        .err     (err_bus[c]),
-        .dac_i_o (dac_i_o[c]),
-        .dac_q_o (dac_q_o[c])
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .regs     (reg_bus[RegChannel0+c]),
+        .prog_mem (prog_mem[c]),
+        .env_mem  (env_copy_bus[c]),
+        .env_share(env_share),
+        .start    (start_bus[c]),
+        .trig     (trig_bus[c]),
+        .bar      (bar_bus[c]),
+        .rdo      (rdo_bus[c]),
+        .outcome  (outcome_bus),
+        .err      (err_bus[c]),
+        .dac_i_o  (dac_i_o[c]),
+        .dac_q_o  (dac_q_o[c])
     );
   end
 

@@ -46,7 +46,8 @@ module kq_channel_tb;
 
   kq_reg_if regs ();
   kq_mem_if prog_mem ();
-  kq_env_if env ();
+  kq_mem_if env_mem ();
+  kq_env_share_if env_share ();
   kq_start_if start ();
   kq_trig_if trig ();
   kq_bar_if bar ();
@@ -60,20 +61,20 @@ module kq_channel_tb;
   kq_channel #(
       .ChannelIndex(ChannelIndex)
   ) u_dut (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .regs    (regs),
-      .prog_mem(prog_mem),
-      .env_rd  (env),
-      .env_desc(env),
-      .start   (start),
-      .trig    (trig),
-      .bar     (bar),
-      .rdo     (rdo),
-      .outcome (outcome),
-      .err     (err),
-      .dac_i_o (dac_i),
-      .dac_q_o (dac_q)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .regs     (regs),
+      .prog_mem (prog_mem),
+      .env_mem  (env_mem),
+      .env_share(env_share),
+      .start    (start),
+      .trig     (trig),
+      .bar      (bar),
+      .rdo      (rdo),
+      .outcome  (outcome),
+      .err      (err),
+      .dac_i_o  (dac_i),
+      .dac_q_o  (dac_q)
   );
 
   // ===========================================================================
@@ -82,14 +83,13 @@ module kq_channel_tb;
 
   // Only the flat envelope is used, and no result is ever valid.
   always_comb begin
-    env.rd_data = '0;
-    env.count   = '0;
-    for (int id = 0; id < NumEnvIds; id++) begin
-      env.desc[id] = '0;
-    end
-    env.desc[0].flat      = 1'b1;
-    env.desc[0].length    = EnvLenWidth'(1);
-    env.desc[0].stretch   = StretchWidth'(1);
+    env_mem.valid         = 1'b0;
+    env_mem.write         = 1'b0;
+    env_mem.rmw           = 1'b0;
+    env_mem.line          = '0;
+    env_mem.wdata         = '0;
+    env_share.locked      = 1'b0;
+    env_share.count       = '0;
 
     trig.edge_seen        = '0;
     bar.release_go        = 1'b0;
@@ -119,8 +119,9 @@ module kq_channel_tb;
       bar.failed,
       trig.waiting,
       prog_mem.rsp_rdata,
-      env.rd_valid,
-      env.rd_line,
+      env_mem.rsp_valid,
+      env_mem.rsp_error,
+      env_mem.rsp_rdata,
       err.code,
       err.detail
   };

@@ -167,26 +167,46 @@ module kq_env_tb;
   // ===========================================================================
 
   kq_env_if env_bus[NumChannels] ();
+  kq_mem_if copy_bus[NumChannels] ();
+  kq_env_share_if share ();
   kq_mem_if mem ();
   kq_reg_if regs ();
   kq_run_if run ();
 
   logic [NumChannels-1:0] channel_busy;
+  logic [NumChannels-1:0] channel_prime;
   logic [NumChannels-1:0] force_busy;
+  logic [NumChannels-1:0] force_prime;
+  logic [NumChannels-1:0] prime;
 
   assign run.busy    = channel_busy | force_busy;
   assign run.halted  = '0;
   assign run.done    = '0;
   assign run.stopped = '0;
+  assign prime       = channel_prime | force_prime;
 
-  kq_env_mem u_mem (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .env  (env_bus),
-      .host (mem),
-      .regs (regs),
-      .run  (run)
+  kq_env_host u_host (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .prime (prime),
+      .run   (run),
+      .regs  (regs),
+      .host  (mem),
+      .copies(copy_bus),
+      .share (share)
   );
+
+  for (genvar c = 0; c < NumChannels; c++) begin : g_copy
+    kq_env_mem #(
+        .Responder(c == 0)
+    ) u_mem (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .env  (env_bus[c]),
+        .host (copy_bus[c]),
+        .share(share)
+    );
+  end
 
   // ===========================================================================
   // Host bus monitor
@@ -202,12 +222,15 @@ module kq_env_tb;
   logic [RegDataWidth-1:0] ack_expect_data [2];
   int                      continuations;
   int                      refused;
+  bit                      locked_model;
 
   // Expectations are taken at the rising edge, when every driver has settled.
   initial
     forever begin
       int slot;
       bit busy_any;
+      bit lock_now;
+      bit locked;
       bit finish;
       bit accept;
       bit hit;
@@ -217,6 +240,8 @@ module kq_env_tb;
       cycle <= cycle + 1;
       slot                    = (cycle + 2) % 4;
       busy_any                = (run.busy != '0);
+      lock_now                = busy_any || (prime != '0);
+      locked                  = locked_model;
 
       rsp_expect[slot]        = 1'b0;
       rsp_expect_error[slot]  = 1'b0;
@@ -224,14 +249,16 @@ module kq_env_tb;
       ack_expect[(cycle+1)%2] = 1'b0;
 
       if (!rst_n) begin
-        open_model = 1'b0;
+        open_model   = 1'b0;
+        locked_model = 1'b0;
       end else begin
+        locked_model = lock_now;
 
         // memory bus
         if (mem.valid) begin
           line   = int'(mem.line);
           finish = mem.write && mem.rmw && open_model && (line == open_line);
-          accept = !busy_any || finish;
+          accept = !locked || finish;
           if (mem.rmw && !mem.write) begin
             open_model = accept;
             open_line  = line;
@@ -270,9 +297,9 @@ module kq_env_tb;
         // register bus
         hit = regs.valid && (regs.addr[7:2] == 6'd0);
         ack_expect[(cycle+1)%2] = hit;
-        ack_expect_error[(cycle+1)%2] = hit && regs.write && busy_any;
+        ack_expect_error[(cycle+1)%2] = hit && regs.write && lock_now;
         ack_expect_data[(cycle+1)%2] = (hit && !regs.write) ? RegDataWidth'(count_ref) : '0;
-        if (hit && regs.write && !busy_any && regs.wstrb[0]) begin
+        if (hit && regs.write && !lock_now && regs.wstrb[0]) begin
           count_ref = int'(regs.wdata[EnvIdWidth-1:0]);
         end
       end
@@ -453,8 +480,10 @@ module kq_env_tb;
     logic                 dc_mode;
     logic [SlewWidth-1:0] slew;
     logic                 busy_bit;
+    logic                 prime_bit;
 
-    assign channel_busy[c] = busy_bit;
+    assign channel_busy[c]  = busy_bit;
+    assign channel_prime[c] = prime_bit;
 
     kq_env u_env (
         .clk    (clk),
@@ -572,12 +601,14 @@ module kq_env_tb;
       word = ctrl_t'($bits(ctrl_t)'({$urandom, $urandom, $urandom, $urandom}));
       word.env_restart = 1'b0;
       active = 1'b0;
+      prime_bit = 1'b0;
 
       // run phases
       case (channel_phase[c])
         IdleChannel: begin
           if (start_request[c]) begin
             start_request[c] = 1'b0;
+            prime_bit        = 1'b1;
             channel_phase[c] = PrimedChannel;
             phase_left       = $urandom_range(MinPrimedCycles, MaxPrimedCycles);
           end
@@ -595,7 +626,8 @@ module kq_env_tb;
         default: ;
       endcase
 
-      busy_bit = (channel_phase[c] != IdleChannel);
+      // The prime cycle itself is not busy yet, as in the time base.
+      busy_bit = (channel_phase[c] != IdleChannel) && !prime_bit;
 
       if (channel_phase[c] == RunningChannel) begin
         active = 1'b1;
@@ -723,6 +755,7 @@ module kq_env_tb;
           channel_phase[c] = IdleChannel;
           start_request[c] = 1'b0;
           busy_bit         = 1'b0;
+          prime_bit        = 1'b0;
           level            = 0;
           on               = 1'b0;
           amp              = 0;
@@ -758,8 +791,11 @@ module kq_env_tb;
     // rmw read while free, lock, then the write half still passes
     line = $urandom_range(EnvLines - 1);
     host_access(1'b0, 1'b1, line, '0);
-    force_busy = NumChannels'(1) << $urandom_range(NumChannels - 1);
-    idle(2);
+    force_prime = NumChannels'(1) << $urandom_range(NumChannels - 1);
+    idle(1);
+    force_busy  = force_prime;
+    force_prime = '0;
+    idle(1);
     host_access(1'b1, 1'b1, line, random_env_line());
 
     // refused while busy
@@ -778,6 +814,17 @@ module kq_env_tb;
     idle(2);
     reg_access(1'b1, 0, $urandom_range(63), 4'he);
     reg_access(1'b1, 0, $urandom_range(MaxStretch, NumEnvIds - 1), 4'hf);
+
+    // lock edges, one access in each cycle from the prime to the release
+    force_prime = NumChannels'(1) << $urandom_range(NumChannels - 1);
+    host_access(1'b0, 1'b0, $urandom_range(EnvLines - 1), '0);
+    force_busy  = force_prime;
+    force_prime = '0;
+    host_access(1'b0, 1'b0, $urandom_range(EnvLines - 1), '0);
+    reg_access(1'b0, 0, 0, 0);
+    force_busy = '0;
+    host_access(1'b0, 1'b0, $urandom_range(EnvLines - 1), '0);
+    host_access(1'b0, 1'b0, $urandom_range(EnvLines - 1), '0);
     read_back(50);
   endtask
 
@@ -893,10 +940,11 @@ module kq_env_tb;
   endtask
 
   initial begin
-    cycle      = 0;
-    errors     = 0;
-    rst_n      = 1'b0;
-    force_busy = '0;
+    cycle       = 0;
+    errors      = 0;
+    rst_n       = 1'b0;
+    force_busy  = '0;
+    force_prime = '0;
     for (int c = 0; c < NumChannels; c++) begin
       set_mode(c, 1'b0, 0);
     end
