@@ -183,6 +183,14 @@ and are ignored on write. The access types are RW (read and write), RO (read
 only, writes ignored), WO (write only, reads zero), W1C (write one to clear)
 and WC (any write clears).
 
+Every block base and register offset below is a named constant of
+``kq_pkg``, and the units decode their windows with those names. The field
+positions that software uses are kept there too.
+The software header ``sw/kq_regs.h`` holds the same map, and the header check
+(``python3 sw/check_regs.py``) fails unless every define of the header equals
+its package constant and every constant of the package register and memory
+maps has a define.
+
 3.1 Global block (0x0000)
 -------------------------
 

@@ -238,11 +238,24 @@ package kq_pkg;
   } ch_state_e;
 
   // ===========================================================================
-  // Register map (byte addresses on the AXI4-Lite port)
+  // Host buses
   // ===========================================================================
 
   localparam int RegAddrWidth = 16;
   localparam int RegDataWidth = 32;
+  localparam int AxiIdWidth = 4;
+  localparam int MemDataWidth = 64;
+  localparam int MemAddrWidth = 20;
+  localparam int CapAddrWidth = 40;
+  localparam int CapDataWidth = 128;
+
+  // ===========================================================================
+  // Register map (byte addresses on the AXI4-Lite port)
+  // ===========================================================================
+
+  // Every constant of this section and of the memory map has a define in the
+  // software header, and the header check compares them one by one. A field
+  // is given by its Lsb and Width.
 
   // block bases
   localparam logic [15:0] RegGlobalBase = 16'h0000;
@@ -253,8 +266,11 @@ package kq_pkg;
   localparam logic [15:0] RegChannelBase = 16'h1000;
   localparam logic [15:0] RegChannelSpan = 16'h0100;
   localparam logic [15:0] RegReadoutBase = 16'h2000;
+  localparam logic [15:0] RegRoSpan = 16'h0100;
   localparam logic [15:0] RegMeasBase = 16'h3000;
+  localparam logic [15:0] RegStatsBase = 16'h3100;
   localparam logic [15:0] RegCaptureBase = 16'h4000;
+  localparam int RegWordStride = 4;
 
   // global block
   localparam logic [7:0] RegId = 8'h00;
@@ -271,16 +287,35 @@ package kq_pkg;
   localparam logic [7:0] RegStartCmd = 8'h10;
   localparam logic [7:0] RegChanSummary = 8'h18;
 
+  localparam int TimeHiBitsLsb = 0;
+  localparam int TimeHiBitsWidth = TimeWidth - RegDataWidth;
+
   // START command fields
   localparam int StartChanMaskLsb = 0;
   localparam int StartAbsoluteBit = 8;
   localparam int StartClearBit = 9;
   localparam int StartRoClearLsb = 12;
 
+  // SUMMARY, one bit per channel
+  localparam int SummaryBusyLsb = 0;
+  localparam int SummaryBusyWidth = NumChannels;
+  localparam int SummaryHaltedLsb = 8;
+  localparam int SummaryHaltedWidth = NumChannels;
+  localparam int SummaryDoneLsb = 16;
+  localparam int SummaryDoneWidth = NumChannels;
+  localparam int SummaryStoppedLsb = 24;
+  localparam int SummaryStoppedWidth = NumChannels;
+
   // trigger block, one word per trigger
   localparam logic [7:0] RegTrigWidth = 8'h00;
   localparam logic [7:0] RegTrigGlitch = 8'h10;
   localparam logic [7:0] RegTrigLevel = 8'h20;
+
+  localparam int TrigWidthReset = 1;
+  localparam int TrigWidthWLsb = 0;
+  localparam int TrigWidthWWidth = 8;
+  localparam int TrigLevelLinesLsb = 0;
+  localparam int TrigLevelLinesWidth = NumTriggers;
 
   // error log block
   localparam logic [7:0] RegLogStatus = 8'h00;
@@ -292,8 +327,47 @@ package kq_pkg;
   localparam logic [7:0] RegIrqStatus = 8'h18;
   localparam logic [7:0] RegIrqEnable = 8'h1c;
 
+  localparam int LogRecordDepth = 16;
+  localparam int LogStatusCountLsb = 0;
+  localparam int LogStatusCountWidth = 5;
+  localparam int LogTimeHiBitsLsb = 0;
+  localparam int LogTimeHiBitsWidth = TimeWidth - RegDataWidth;
+  localparam int LogStickyFlagsLsb = 0;
+  localparam int LogStickyFlagsWidth = NumErrSources;
+  localparam int LogInfoDetailLsb = 0;
+  localparam int LogInfoDetailWidth = ErrDetailWidth;
+  localparam int LogInfoCodeLsb = 16;
+  localparam int LogInfoCodeWidth = 8;
+  localparam int LogInfoSourceLsb = 24;
+  localparam int LogInfoSourceWidth = 4;
+  localparam int LogInfoValidLsb = 31;
+  localparam int LogInfoValidWidth = 1;
+  localparam int LogDetailBitLsb = 0;
+  localparam int LogDetailBitWidth = ResultBitWidth;
+  localparam int LogDetailAddrLsb = ResultBitWidth;
+  localparam int LogDetailAddrWidth = ProgAddrWidth;
+  localparam int LogMemAddrLsb = MemAddrWidth - ErrDetailWidth;
+  localparam int LogMemAddrWidth = ErrDetailWidth;
+
+  // interrupt causes
+  localparam int IrqLogLsb = 0;
+  localparam int IrqLogWidth = 1;
+  localparam int IrqHaltedLsb = 1;
+  localparam int IrqHaltedWidth = 1;
+  localparam int IrqDoneLsb = 2;
+  localparam int IrqDoneWidth = 1;
+  localparam int IrqCapThresholdLsb = 3;
+  localparam int IrqCapThresholdWidth = 1;
+  localparam int IrqCapOverflowLsb = 4;
+  localparam int IrqCapOverflowWidth = 1;
+  localparam int IrqCapErrorLsb = 5;
+  localparam int IrqCapErrorWidth = 1;
+
   // envelope block
   localparam logic [7:0] RegEnvCount = 8'h00;
+
+  localparam int EnvCountIdLsb = 0;
+  localparam int EnvCountIdWidth = EnvIdWidth;
 
   // channel block
   localparam logic [7:0] RegChCtrl = 8'h00;
@@ -307,17 +381,237 @@ package kq_pkg;
   localparam logic [7:0] RegChClipQ = 8'h20;
   localparam logic [7:0] RegChPc = 8'h24;
 
+  // One rule word per frame. The IIR words run A_1, B_1, A_2, B_2, and each
+  // FIR word holds two taps.
+  localparam logic [7:0] RegChRule = 8'h40;
+  localparam logic [7:0] RegChIirA1 = 8'h50;
+  localparam logic [7:0] RegChIirB1 = 8'h60;
+  localparam logic [7:0] RegChIirA2 = 8'h70;
+  localparam logic [7:0] RegChIirB2 = 8'h80;
+  localparam logic [7:0] RegChQmcI = 8'h90;
+  localparam logic [7:0] RegChQmcQ = 8'h94;
+  localparam logic [7:0] RegChOffset = 8'h98;
+  localparam logic [7:0] RegChFirI = 8'ha0;
+  localparam logic [7:0] RegChFirQ = 8'hc0;
+
+  localparam int NumIirCoefs = Lanes;
+  localparam int NumFirTaps = 16;
+
   localparam logic [31:0] DefaultTimeout = 32'h0100_0000;
+  localparam logic [31:0] ChQmcIReset = 32'h0000_4000;
+  localparam logic [31:0] ChQmcQReset = 32'h4000_0000;
+  localparam logic [31:0] ChFir0Reset = 32'h0000_4000;
+  localparam logic [15:0] Q214One = 16'h4000;
+
+  localparam int ChCtrlModeLsb = 0;
+  localparam int ChCtrlModeWidth = 1;
+  localparam int ChCtrlBankLsb = 1;
+  localparam int ChCtrlBankWidth = 1;
+  localparam int ChModeRf = 0;
+  localparam int ChModeDc = 1;
+  localparam int ChCmdStopLsb = 0;
+  localparam int ChCmdStopWidth = 1;
+  localparam int ChCmdArmLsb = 1;
+  localparam int ChCmdArmWidth = 1;
+  localparam int ChCmdDisarmLsb = 2;
+  localparam int ChCmdDisarmWidth = 1;
+  localparam int ChStatusStateLsb = 0;
+  localparam int ChStatusStateWidth = 3;
+  localparam int ChStatusBankLsb = 3;
+  localparam int ChStatusBankWidth = 1;
+  localparam int ChStatusArmedLsb = 4;
+  localparam int ChStatusArmedWidth = 1;
+  localparam int ChStatusReadyLsb = 5;
+  localparam int ChStatusReadyWidth = 1;
+  localparam int ChStatusHaltCodeLsb = 8;
+  localparam int ChStatusHaltCodeWidth = 8;
+  localparam int ChStatusHaltAddrLsb = 16;
+  localparam int ChStatusHaltAddrWidth = ProgAddrWidth;
+  localparam int ChSkewSamplesLsb = 0;
+  localparam int ChSkewSamplesWidth = SkewWidth;
+  localparam int ChSlewRateLsb = 0;
+  localparam int ChSlewRateWidth = SlewWidth;
+  localparam int ChPcAddrLsb = 0;
+  localparam int ChPcAddrWidth = ProgAddrWidth;
+  localparam int ChViolationLateLsb = 0;
+  localparam int ChViolationLateWidth = 1;
+  localparam int ChViolationInvalidLsb = 1;
+  localparam int ChViolationInvalidWidth = 1;
+  localparam int ChRuleEnableLsb = 0;
+  localparam int ChRuleEnableWidth = 1;
+  localparam int ChRulePolarityLsb = 1;
+  localparam int ChRulePolarityWidth = 1;
+  localparam int ChRuleBitLsb = 2;
+  localparam int ChRuleBitWidth = ResultBitWidth;
+  localparam int ChRuleStepLsb = 16;
+  localparam int ChRuleStepWidth = 16;
+  localparam int ChIirCoefLsb = 0;
+  localparam int ChIirCoefWidth = 18;
+  localparam int ChCoefFirstLsb = 0;
+  localparam int ChCoefFirstWidth = 16;
+  localparam int ChCoefSecondLsb = 16;
+  localparam int ChCoefSecondWidth = 16;
+
+  // readout block, one per input
+  localparam logic [7:0] RegRoMode = 8'h00;
+  localparam logic [7:0] RegRoDelay = 8'h04;
+  localparam logic [7:0] RegRoNcoFreq = 8'h08;
+  localparam logic [7:0] RegRoStatus = 8'h0c;
+  localparam logic [7:0] RegRoCmd = 8'h10;
+  localparam logic [7:0] RegRoSetBase = 8'h40;
+  localparam logic [7:0] RegRoSetSpan = 8'h20;
+
+  // words of one discrimination set, from the set base
+  localparam logic [7:0] RegRoRotation = 8'h00;
+  localparam logic [7:0] RegRoThreshold = 8'h04;
+  localparam logic [7:0] RegRoShift = 8'h08;
+  localparam logic [7:0] RegRoWeight = 8'h0c;
+  localparam logic [7:0] RegRoCharge = 8'h10;
+
+  localparam int RoDelayReset = MinRoDelay;
+  localparam logic [31:0] RoRotationReset = 32'h0000_7fff;
+  localparam int RoSenseReflect = 0;
+  localparam int RoSenseCharge = 1;
+  localparam int RoShiftInMax = 16;
+  localparam int RoChargeLengthMax = 8;
+
+  localparam int RoModeSenseLsb = 0;
+  localparam int RoModeSenseWidth = 1;
+  localparam int RoModeUpdateLsb = 1;
+  localparam int RoModeUpdateWidth = 1;
+  localparam int RoDelayCyclesLsb = 0;
+  localparam int RoDelayCyclesWidth = 16;
+  localparam int RoStatusBusyLsb = 0;
+  localparam int RoStatusBusyWidth = 1;
+  localparam int RoStatusUpdateLsb = 1;
+  localparam int RoStatusUpdateWidth = 1;
+  localparam int RoStatusResetLsb = 2;
+  localparam int RoStatusResetWidth = 1;
+  localparam int RoCmdResetLsb = 0;
+  localparam int RoCmdResetWidth = 1;
+  localparam int RoRotationCosLsb = 0;
+  localparam int RoRotationCosWidth = 16;
+  localparam int RoRotationSinLsb = 16;
+  localparam int RoRotationSinWidth = 16;
+  localparam int RoShiftInLsb = 0;
+  localparam int RoShiftInWidth = 5;
+  localparam int RoShiftOutLsb = 8;
+  localparam int RoShiftOutWidth = 5;
+  localparam int RoWeightBaseLsb = 0;
+  localparam int RoWeightBaseWidth = WeightAddrWidth;
+  localparam int RoChargeLengthLsb = 0;
+  localparam int RoChargeLengthWidth = 4;
+  localparam int RoChargePolarityLsb = 8;
+  localparam int RoChargePolarityWidth = 1;
+  localparam int RoChargeDwellLsb = 16;
+  localparam int RoChargeDwellWidth = 16;
+
+  // measurement block
+  localparam logic [7:0] RegMeasDefault = 8'h00;
+  localparam logic [7:0] RegMeasValid = 8'h04;
+  localparam logic [7:0] RegMeasValue = 8'h08;
+  localparam logic [7:0] RegMeasInvalid = 8'h0c;
+  localparam logic [7:0] RegMeasPending = 8'h10;
+  localparam logic [7:0] RegMeasStale = 8'h14;
+  localparam logic [7:0] RegMeasRejected = 8'h18;
+
+  // statistics block, JOINT words per correlator c, value a, value b
+  localparam logic [7:0] RegStatsClear = 8'h00;
+  localparam logic [7:0] RegStatsSelect = 8'h04;
+  localparam logic [7:0] RegStatsShots = 8'h08;
+  localparam logic [7:0] RegStatsOnes = 8'h0c;
+  localparam logic [7:0] RegStatsInvalids = 8'h10;
+  localparam logic [7:0] RegStatsSumILo = 8'h14;
+  localparam logic [7:0] RegStatsSumIHi = 8'h18;
+  localparam logic [7:0] RegStatsSumQLo = 8'h1c;
+  localparam logic [7:0] RegStatsSumQHi = 8'h20;
+  localparam logic [7:0] RegStatsPair = 8'h40;
+  localparam logic [7:0] RegStatsJoint = 8'h80;
+  localparam int RegStatsJointSpan = 16;
+
+  localparam int StatsClearAllLsb = 0;
+  localparam int StatsClearAllWidth = 1;
+  localparam int StatsSelectBitLsb = 0;
+  localparam int StatsSelectBitWidth = ResultBitWidth;
+  localparam int StatsPairALsb = 0;
+  localparam int StatsPairAWidth = ResultBitWidth;
+  localparam int StatsPairBLsb = 8;
+  localparam int StatsPairBWidth = ResultBitWidth;
+  localparam int StatsPairEnableLsb = 16;
+  localparam int StatsPairEnableWidth = 1;
+
+  // capture block
+  localparam logic [7:0] RegCapCtrl = 8'h00;
+  localparam logic [7:0] RegCapCmd = 8'h04;
+  localparam logic [7:0] RegCapStatus = 8'h08;
+  localparam logic [7:0] RegCapBaseLo = 8'h0c;
+  localparam logic [7:0] RegCapBaseHi = 8'h10;
+  localparam logic [7:0] RegCapSize = 8'h14;
+  localparam logic [7:0] RegCapWptr = 8'h18;
+  localparam logic [7:0] RegCapRptr = 8'h1c;
+  localparam logic [7:0] RegCapThreshold = 8'h20;
+  localparam logic [7:0] RegCapDrops = 8'h24;
+
+  localparam int CapStatusReset = 1;
+  localparam int CapSizeReset = 12;
+  localparam int CapSizeMin = 12;
+  localparam int CapSizeMax = 32;
+
+  localparam int CapCtrlRaw0Lsb = 0;
+  localparam int CapCtrlRaw0Width = 1;
+  localparam int CapCtrlRaw1Lsb = 1;
+  localparam int CapCtrlRaw1Width = 1;
+  localparam int CapCtrlResultsLsb = 2;
+  localparam int CapCtrlResultsWidth = 1;
+  localparam int CapCmdResetLsb = 0;
+  localparam int CapCmdResetWidth = 1;
+  localparam int CapCmdClearStopLsb = 1;
+  localparam int CapCmdClearStopWidth = 1;
+  localparam int CapStatusIdleLsb = 0;
+  localparam int CapStatusIdleWidth = 1;
+  localparam int CapStatusStoppedLsb = 1;
+  localparam int CapStatusStoppedWidth = 1;
+  localparam int CapStatusOverflowLsb = 2;
+  localparam int CapStatusOverflowWidth = 1;
+  localparam int CapBaseHiBitsLsb = 0;
+  localparam int CapBaseHiBitsWidth = CapAddrWidth - RegDataWidth;
+  localparam int CapSizeLog2Lsb = 0;
+  localparam int CapSizeLog2Width = 6;
+
+  // capture record, four 64-bit words
+  localparam int CapRecordBytes = 2 * CapDataWidth / 8;
+  localparam int CapRecStampWord = 0;
+  localparam int CapRecIndexWord = 1;
+  localparam int CapRecSumIWord = 2;
+  localparam int CapRecSumQWord = 3;
+  localparam int CapRecSampleByte = CapDataWidth / 8;
+  localparam int CapRecMaxSamples = CapDataWidth / SampleWidth;
+  localparam int CapKindRaw = 1;
+  localparam int CapKindIntegrated = 2;
+
+  localparam int CapRecStampLsb = 0;
+  localparam int CapRecStampWidth = TimeWidth;
+  localparam int CapRecKindLsb = 48;
+  localparam int CapRecKindWidth = 2;
+  localparam int CapRecInputLsb = 50;
+  localparam int CapRecInputWidth = 1;
+  localparam int CapRecBitLsb = 51;
+  localparam int CapRecBitWidth = ResultBitWidth;
+  localparam int CapRecTagLsb = 56;
+  localparam int CapRecTagWidth = TagWidth;
+  localparam int CapRecCountLsb = 60;
+  localparam int CapRecCountWidth = 4;
+  localparam int CapRecIndexLsb = 0;
+  localparam int CapRecIndexWidth = WindowWidth + 1;
+  localparam int CapRecValueLsb = 33;
+  localparam int CapRecValueWidth = 1;
+  localparam int CapRecInvalidLsb = 34;
+  localparam int CapRecInvalidWidth = 1;
 
   // ===========================================================================
   // Memory map (byte addresses on the AXI4 slave port)
   // ===========================================================================
 
-  localparam int AxiIdWidth = 4;
-  localparam int MemDataWidth = 64;
-  localparam int CapAddrWidth = 40;
-  localparam int CapDataWidth = 128;
-  localparam int MemAddrWidth = 20;
   localparam logic [19:0] MemProgBase = 20'h0_0000;
   localparam logic [19:0] MemProgChanSpan = 20'h0_4000;
   localparam logic [19:0] MemProgBankSpan = 20'h0_2000;
@@ -327,6 +621,14 @@ package kq_pkg;
   localparam logic [19:0] MemDescSpan = 20'h0_0200;
   localparam logic [19:0] MemWeightBase = 20'h3_0000;
   localparam logic [19:0] MemWeightSpan = 20'h0_2000;
+
+  // descriptor entry, 64 bits
+  localparam int DescStartLsb = 0;
+  localparam int DescStartWidth = EnvAddrWidth;
+  localparam int DescLengthLsb = 16;
+  localparam int DescLengthWidth = EnvLenWidth;
+  localparam int DescStretchLsb = 32;
+  localparam int DescStretchWidth = StretchWidth - 1;
 
   // ===========================================================================
   // Types

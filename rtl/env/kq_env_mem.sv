@@ -26,11 +26,6 @@ module kq_env_mem
   localparam int DescLineWidth = $clog2(DescLines);
   localparam int StretchCodeWidth = StretchWidth - 1;
 
-  // descriptor entry fields
-  localparam int EntryStartLsb = 0;
-  localparam int EntryLengthLsb = 16;
-  localparam int EntryStretchLsb = 32;
-
   localparam int DescSelectBit = MemLineAddrWidth - 1;
 
   typedef struct packed {
@@ -42,9 +37,9 @@ module kq_env_mem
   function automatic logic [EntryWidth-1:0] pack_entry(input entry_t entry);
     logic [EntryWidth-1:0] word;
     word = '0;
-    word[EntryStartLsb+:EnvAddrWidth] = entry.start;
-    word[EntryLengthLsb+:EnvLenWidth] = entry.length;
-    word[EntryStretchLsb+:StretchCodeWidth] = entry.stretch_code;
+    word[DescStartLsb+:EnvAddrWidth] = entry.start;
+    word[DescLengthLsb+:EnvLenWidth] = entry.length;
+    word[DescStretchLsb+:StretchCodeWidth] = entry.stretch_code;
     return word;
   endfunction
 
@@ -186,9 +181,9 @@ module kq_env_mem
       if (!rst_n) begin
         entry_q[id] <= '0;
       end else if (desc_write && (host_desc_line == DescLineWidth'(id / EntriesPerLine))) begin
-        entry_q[id].start        <= host.wdata[EntryBase+EntryStartLsb+:EnvAddrWidth];
-        entry_q[id].length       <= host.wdata[EntryBase+EntryLengthLsb+:EnvLenWidth];
-        entry_q[id].stretch_code <= host.wdata[EntryBase+EntryStretchLsb+:StretchCodeWidth];
+        entry_q[id].start        <= host.wdata[EntryBase+DescStartLsb+:EnvAddrWidth];
+        entry_q[id].length       <= host.wdata[EntryBase+DescLengthLsb+:EnvLenWidth];
+        entry_q[id].stretch_code <= host.wdata[EntryBase+DescStretchLsb+:StretchCodeWidth];
       end
     end
 
