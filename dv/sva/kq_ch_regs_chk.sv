@@ -46,8 +46,7 @@ module kq_ch_regs_chk
 
   localparam int CtrlBankBit = 1;
 
-  // one rule word per frame from 0x40
-  localparam logic [7:0] RegChRule = 8'h40;
+  // one rule word per frame
   localparam logic [7:0] RegChRuleEnd = RegChRule + 8'(4 * NumFrames);
 
   // Coefficient words from the IIR at 0x50 to the last FIR_Q word at 0xdc,

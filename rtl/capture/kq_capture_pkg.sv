@@ -93,19 +93,8 @@ package kq_capture_pkg;
   } record_t;
 
   // ===========================================================================
-  // Register map (offsets in the capture window)
+  // Register fields (offsets are in kq_pkg)
   // ===========================================================================
-
-  localparam logic [7:0] RegCapCtrl = 8'h00;
-  localparam logic [7:0] RegCapCmd = 8'h04;
-  localparam logic [7:0] RegCapStatus = 8'h08;
-  localparam logic [7:0] RegCapBaseLo = 8'h0c;
-  localparam logic [7:0] RegCapBaseHi = 8'h10;
-  localparam logic [7:0] RegCapSize = 8'h14;
-  localparam logic [7:0] RegCapWptr = 8'h18;
-  localparam logic [7:0] RegCapRptr = 8'h1c;
-  localparam logic [7:0] RegCapThreshold = 8'h20;
-  localparam logic [7:0] RegCapDrops = 8'h24;
 
   localparam int CmdResetBit = 0;
   localparam int CmdClearStopBit = 1;

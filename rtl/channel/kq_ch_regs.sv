@@ -105,26 +105,18 @@ module kq_ch_regs
   localparam offset_t OffsetClipQ = RegChClipQ[OffsetMsb:OffsetLsb];
   localparam offset_t OffsetPc = RegChPc[OffsetMsb:OffsetLsb];
 
-  // one rule word per frame from 0x40
-  localparam logic [7:0] RegChRule = 8'h40;
+  // one rule word per frame
   localparam offset_t OffsetRule = RegChRule[OffsetMsb:OffsetLsb];
 
-  // Coefficient words. The IIR words run A_1, B_1, A_2, B_2 from 0x50, and
-  // each FIR word holds two taps.
-  localparam logic [7:0] RegChIir = 8'h50;
-  localparam logic [7:0] RegChQmcI = 8'h90;
-  localparam logic [7:0] RegChQmcQ = 8'h94;
-  localparam logic [7:0] RegChOffset = 8'h98;
-  localparam logic [7:0] RegChFirI = 8'ha0;
-  localparam logic [7:0] RegChFirQ = 8'hc0;
-
+  // The IIR words run A_1, B_1, A_2, B_2 from RegChIirA1, and each FIR word
+  // holds two taps.
   localparam int IirGroups = 2 * IirSections;
   localparam int IirTermWidth = $clog2(Lanes);
   localparam int IirIndexWidth = $clog2(IirGroups * Lanes);
   localparam int FirWords = FirTaps / 2;
   localparam int FirWordWidth = $clog2(FirWords);
 
-  localparam offset_t OffsetIir = RegChIir[OffsetMsb:OffsetLsb];
+  localparam offset_t OffsetIir = RegChIirA1[OffsetMsb:OffsetLsb];
   localparam offset_t OffsetQmcI = RegChQmcI[OffsetMsb:OffsetLsb];
   localparam offset_t OffsetQmcQ = RegChQmcQ[OffsetMsb:OffsetLsb];
   localparam offset_t OffsetOffset = RegChOffset[OffsetMsb:OffsetLsb];

@@ -18,15 +18,7 @@ module kq_meas
   localparam int CountWidth = RegDataWidth;
   localparam int EventCountWidth = $clog2(NumChannels + 1);
 
-  // register offsets in the window
-  localparam logic [7:0] RegMeasDefault = 8'h00;
-  localparam logic [7:0] RegMeasValid = 8'h04;
-  localparam logic [7:0] RegMeasValue = 8'h08;
-  localparam logic [7:0] RegMeasInvalid = 8'h0c;
-  localparam logic [7:0] RegMeasPending = 8'h10;
-  localparam logic [7:0] RegMeasStale = 8'h14;
-  localparam logic [7:0] RegMeasRejected = 8'h18;
-
+  // register words in the window
   localparam logic [5:0] WordDefault = RegMeasDefault[7:2];
   localparam logic [5:0] WordValid = RegMeasValid[7:2];
   localparam logic [5:0] WordValue = RegMeasValue[7:2];

@@ -56,34 +56,22 @@ module kq_stats
   // Register map
   // ===========================================================================
 
-  localparam logic [7:0] RegStatClear = 8'h00;
-  localparam logic [7:0] RegStatSelect = 8'h04;
-  localparam logic [7:0] RegStatShots = 8'h08;
-  localparam logic [7:0] RegStatOnes = 8'h0c;
-  localparam logic [7:0] RegStatInvalids = 8'h10;
-  localparam logic [7:0] RegStatSumILow = 8'h14;
-  localparam logic [7:0] RegStatSumIHigh = 8'h18;
-  localparam logic [7:0] RegStatSumQLow = 8'h1c;
-  localparam logic [7:0] RegStatSumQHigh = 8'h20;
-  localparam logic [7:0] RegStatPair = 8'h40;
-  localparam logic [7:0] RegStatJoint = 8'h80;
-
   localparam int OffsetLsb = 2;
   localparam int OffsetMsb = 7;
 
   typedef logic [OffsetMsb-OffsetLsb:0] offset_t;
 
-  localparam offset_t OffsetClear = RegStatClear[OffsetMsb:OffsetLsb];
-  localparam offset_t OffsetSelect = RegStatSelect[OffsetMsb:OffsetLsb];
-  localparam offset_t OffsetShots = RegStatShots[OffsetMsb:OffsetLsb];
-  localparam offset_t OffsetOnes = RegStatOnes[OffsetMsb:OffsetLsb];
-  localparam offset_t OffsetInvalids = RegStatInvalids[OffsetMsb:OffsetLsb];
-  localparam offset_t OffsetSumILow = RegStatSumILow[OffsetMsb:OffsetLsb];
-  localparam offset_t OffsetSumIHigh = RegStatSumIHigh[OffsetMsb:OffsetLsb];
-  localparam offset_t OffsetSumQLow = RegStatSumQLow[OffsetMsb:OffsetLsb];
-  localparam offset_t OffsetSumQHigh = RegStatSumQHigh[OffsetMsb:OffsetLsb];
-  localparam offset_t OffsetPair = RegStatPair[OffsetMsb:OffsetLsb];
-  localparam offset_t OffsetJoint = RegStatJoint[OffsetMsb:OffsetLsb];
+  localparam offset_t OffsetClear = RegStatsClear[OffsetMsb:OffsetLsb];
+  localparam offset_t OffsetSelect = RegStatsSelect[OffsetMsb:OffsetLsb];
+  localparam offset_t OffsetShots = RegStatsShots[OffsetMsb:OffsetLsb];
+  localparam offset_t OffsetOnes = RegStatsOnes[OffsetMsb:OffsetLsb];
+  localparam offset_t OffsetInvalids = RegStatsInvalids[OffsetMsb:OffsetLsb];
+  localparam offset_t OffsetSumILow = RegStatsSumILo[OffsetMsb:OffsetLsb];
+  localparam offset_t OffsetSumIHigh = RegStatsSumIHi[OffsetMsb:OffsetLsb];
+  localparam offset_t OffsetSumQLow = RegStatsSumQLo[OffsetMsb:OffsetLsb];
+  localparam offset_t OffsetSumQHigh = RegStatsSumQHi[OffsetMsb:OffsetLsb];
+  localparam offset_t OffsetPair = RegStatsPair[OffsetMsb:OffsetLsb];
+  localparam offset_t OffsetJoint = RegStatsJoint[OffsetMsb:OffsetLsb];
 
   // field positions
   localparam int ClearBit = 0;

@@ -32,23 +32,15 @@ package kq_ro_pkg;
   localparam int PartWidth = SampleWidth + RefWidth - 1;
 
   // ===========================================================================
-  // Register map (offsets in the input's window)
+  // Register words (offsets are in kq_pkg)
   // ===========================================================================
 
-  localparam logic [7:0] RegRoMode = 8'h00;
-  localparam logic [7:0] RegRoDelay = 8'h04;
-  localparam logic [7:0] RegRoNcoFreq = 8'h08;
-  localparam logic [7:0] RegRoStatus = 8'h0c;
-  localparam logic [7:0] RegRoCmd = 8'h10;
-  localparam logic [7:0] RegRoSetBase = 8'h40;
-  localparam logic [7:0] RegRoSetSpan = 8'h20;
-
   // words of one discrimination set
-  localparam logic [2:0] SetRotation = 3'd0;
-  localparam logic [2:0] SetThreshold = 3'd1;
-  localparam logic [2:0] SetShift = 3'd2;
-  localparam logic [2:0] SetWeight = 3'd3;
-  localparam logic [2:0] SetCharge = 3'd4;
+  localparam logic [2:0] SetRotation = RegRoRotation[4:2];
+  localparam logic [2:0] SetThreshold = RegRoThreshold[4:2];
+  localparam logic [2:0] SetShift = RegRoShift[4:2];
+  localparam logic [2:0] SetWeight = RegRoWeight[4:2];
+  localparam logic [2:0] SetCharge = RegRoCharge[4:2];
 
   localparam logic [31:0] RotationReset = 32'h0000_7fff;
 

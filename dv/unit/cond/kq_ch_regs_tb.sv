@@ -34,7 +34,6 @@ module kq_ch_regs_tb;
   localparam int CoefPercent = 50;
 
   // feedback rule of frame f at RegChRule + 4 f
-  localparam logic [7:0] RegChRule = 8'h40;
   localparam logic [31:0] RuleMask = 32'hffff_007f;
   localparam int RuleStepWidth = 16;
 
@@ -59,11 +58,6 @@ module kq_ch_regs_tb;
   // Coefficient words: IIR from 0x50, QMC_I, QMC_Q and OFFSET from 0x90, then
   // FIR_I from 0xa0 and FIR_Q from 0xc0
   localparam logic [7:0] RegChIir = 8'h50;
-  localparam logic [7:0] RegChQmcI = 8'h90;
-  localparam logic [7:0] RegChQmcQ = 8'h94;
-  localparam logic [7:0] RegChOffset = 8'h98;
-  localparam logic [7:0] RegChFirI = 8'ha0;
-  localparam logic [7:0] RegChFirQ = 8'hc0;
   localparam int IirWords = 16;
   localparam int FirWords = 8;
   localparam logic [31:0] IirMask = 32'h0003_ffff;
