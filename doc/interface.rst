@@ -300,18 +300,19 @@ Offset   Name        Access  Reset         Description
 =======  ==========  ======  ============  ====================================================
 
 The feedback rules and the conditioning coefficients follow in the same
-window. They can be written at any time and are listed below. Coefficients
-are signed, and two 16-bit values share a register with the first in bits
-15:0.
+window. They can be written at any time and are listed below. The matrix,
+offset and FIR values are signed, and two 16-bit values share a register with
+the first in bits 15:0. The IIR decays are unsigned with the scale 2^-26 and
+the IIR gains signed with the scale 2^-32 (specification section 6.5.1).
 
 =============  ==========  ======  ============  ====================================================
 Offset         Name        Access  Reset         Description
 =============  ==========  ======  ============  ====================================================
 0x40 + 4 f     RULE_f      RW      0             0 enable, 1 polarity, 6:2 bit, 31:16 phase step
-0x50 + 4 p     IIR_A1_p    RW      0             17:0 coefficient A_1[p], Q1.17
-0x60 + 4 m     IIR_B1_m    RW      0             17:0 coefficient B_1[m], Q1.17
-0x70 + 4 p     IIR_A2_p    RW      0             17:0 coefficient A_2[p], Q1.17
-0x80 + 4 m     IIR_B2_m    RW      0             17:0 coefficient B_2[m], Q1.17
+0x50 + 4 p     IIR_D1_p    RW      0             21:0 decay D_1[p]
+0x60 + 4 m     IIR_B1_m    RW      0             29:0 gain B_1[m]
+0x70 + 4 p     IIR_D2_p    RW      0             21:0 decay D_2[p]
+0x80 + 4 m     IIR_B2_m    RW      0             29:0 gain B_2[m]
 0x90           QMC_I       RW      0x00004000    m11, m12, Q2.14
 0x94           QMC_Q       RW      0x40000000    m21, m22, Q2.14
 0x98           OFFSET      RW      0             oI, oQ

@@ -554,24 +554,10 @@ where ``sat20`` clamps to the signed 20-bit range and ``x1[m]`` is zero for
 every sample whose exact-zero mask is set, so the filter history clears while
 the channel is halted, stopped or idle.
 
-The IIR corrects the bias-tee droop of DC channels. In RF mode it is bypassed
-with the same latency. In DC mode it acts on the I lane. It has two sections
-*k* (1 and 2), each with four signed Q1.17 coefficients ``A_k[p]`` and four
-``B_k[m]`` (p, m from 0 to 3), normally ``A_k[p] = a_k^(p+1)`` and
-``B_k[m] = g_k * a_k^m`` for a pole ``a_k`` and a gain ``g_k``, computed by
-software. The section works on the four samples ``x_0`` to ``x_3`` of a cycle
-*t* (``x_i = x2[4t + i]``) and keeps one signed 24-bit state ``s_k``:
-
-.. code-block:: text
-
-    v_k,p(t) = sat24(rnd(A_k[p] * s_k(t-1), 17)
-                     + rnd(B_k[p] * x_0, 17) + ... + rnd(B_k[0] * x_p, 17))
-    s_k(t)   = v_k,3(t)
-    x3[4t+p] = x_p + v_1,p(t) + v_2,p(t)
-
-This is the look-ahead form of ``s[n] = a * s[n-1] + g * x[n]``, so the
-recursive loop holds one multiply and one add per cycle. The states are zero
-while the mask is set. In RF mode and for the Q lane ``x3 = x2``.
+The IIR corrects the bias-tee droop of DC channels. In DC mode it acts on the
+I lane and adds the outputs of two first-order sections to ``x2``, giving
+``x3`` (section 6.5.1). In RF mode it is bypassed with the same latency. In RF
+mode and on the Q lane ``x3 = x2``.
 
 The saturation stage clamps each ``x3`` to 16 bits. Every sample whose value
 was outside that range, and whose mask (section 6.6) is clear, increments the
@@ -580,6 +566,69 @@ clip counter of its lane (I or Q). The counters are 32 bits wide and saturate.
 The skew delay *k_s* (0 to 255 samples) follows the saturation and delays
 every sample of the channel, so output sample *n* is the saturated sample
 *n* - *k_s*. Samples from before the first START after reset are zero.
+
+6.5.1 IIR arithmetic
+--------------------
+
+Each section *k* (1 and 2) realizes ``s[n] = a_k s[n-1] + g_k x[n]`` with a
+pole ``a_k = exp(-1/tau_k)`` and a gain ``g_k``. It works in look-ahead form on
+the four samples ``x_0`` to ``x_3`` of cycle *t* (``x_i = x2[4t + i]``), so the
+recursive loop holds one multiply and one add per cycle. The pole enters as a
+decay ``D = 1 - A`` rather than as ``A`` itself, because the decay of a long
+time constant is a small number that needs few bits, while ``A`` would need
+all of them. Software computes the coefficients for p and m from 0 to 3 as
+
+.. code-block:: text
+
+    D_k[p] = 1 - a_k^(p+1)
+    B_k[m] = g_k * a_k^m
+
+and rounds them to the codes below. Each value is its code times the scale.
+
+===========  ==================  ==========  =========================
+Value        Code                Scale       Range
+===========  ==================  ==========  =========================
+``D_k[p]``   unsigned 22-bit d   2^-26       0 to 1/16
+``B_k[m]``   signed 30-bit b     2^-32       -1/8 to 1/8
+state        signed 56-bit S     2^-32       -2^23 to 2^23
+===========  ==================  ==========  =========================
+
+In codes, with ``x_i`` the integer samples, the section computes
+
+.. code-block:: text
+
+    M_k(t)    = 2 * (S_k(t-1) >>> 27) + 1
+    V_k,p(t)  = sat56(S_k(t-1) - d_k[p] * M_k(t) + b_k[p] * x_0 + ... + b_k[0] * x_p)
+    S_k(t)    = V_k,3(t)
+    x3[4t+p]  = x_p + rnd(V_1,p(t) + V_2,p(t), 32)
+
+where ``sat56`` clamps to [-2^55, 2^55 - 1]. ``M_k`` is the state cut to five
+fraction bits with a one appended (scale 2^-6), so the decay product is
+22 by 30 bits and its LSB is the state LSB. Every product and sum is exact.
+The states are zero after reset, while the mask is set and in RF mode.
+
+The supported time constants run from 64 to 2^20 samples (50 ns to 819 us at
+1.28 GS/s). At 64 samples ``D_k[3] = 1 - exp(-1/16)`` is 0.0606, just inside
+its range. At 2^20 samples ``D_k[0]`` has the code 64, so the time constant is
+set to within 0.8 %, and more finely for shorter ones. A section with all
+``D_k[p] = 0`` is an integrator, and with ``B_k[m] = 1/alpha - 1`` for every m
+it is the exact inverse of a one-pole bias tee ``alpha (1 - z^-1) / (1 - alpha
+z^-1)`` with ``alpha = exp(-1/tau)``. That gain has the code 4,096 at
+tau = 2^20, so it is set to within 0.012 %.
+
+The reference for the IIR is the same look-ahead recursion in real arithmetic
+on the programmed coefficients, with ``A_k[p] = 1 - D_k[p]`` and ``B_k[m]``
+taken as exact numbers. Its state follows a first-order recursion at the cycle
+rate with the pole ``A_k[3]``. The only inexact step of the hardware is the
+multiplicand, which differs from the state by at most 2^-6. The state error
+*e* therefore obeys ``e(t) = A_k[3] e(t-1) + D_k[3] delta`` with
+``|delta| <= 2^-6`` and starts at zero, so ``|e|`` stays below 2^-6 for every
+time constant and pulse length, and it stays zero for an integrator. Each
+section output carries ``A_k[p] e + D_k[p] delta``, which is at most 2^-6.
+The final rounding adds at most half an LSB. The output therefore differs from
+``x_p`` plus both reference section outputs by at most
+0.5 + 2 * 2^-6 = 0.53125 LSB, as long as no state reaches its clamp and
+``x3`` stays inside 16 bits.
 
 6.6 Exact zero
 --------------

@@ -215,9 +215,9 @@
 
 // feedback rules and conditioning
 #define KQ_CH_RULE(f)                  (0x40u + 4u * (f))
-#define KQ_CH_IIR_A1(p)                (0x50u + 4u * (p))
+#define KQ_CH_IIR_D1(p)                (0x50u + 4u * (p))
 #define KQ_CH_IIR_B1(m)                (0x60u + 4u * (m))
-#define KQ_CH_IIR_A2(p)                (0x70u + 4u * (p))
+#define KQ_CH_IIR_D2(p)                (0x70u + 4u * (p))
 #define KQ_CH_IIR_B2(m)                (0x80u + 4u * (m))
 #define KQ_CH_QMC_I                    0x90u
 #define KQ_CH_QMC_Q                    0x94u
@@ -286,9 +286,15 @@
 #define KQ_RULE_STEP_SHIFT             16u
 #define KQ_RULE_STEP_MASK              0xffff0000u
 
-// IIR coefficients, signed Q1.17
-#define KQ_IIR_COEF_SHIFT              0u
-#define KQ_IIR_COEF_MASK               0x0003ffffu
+// IIR decay, unsigned, scale 2^-26
+#define KQ_IIR_DECAY_SHIFT             0u
+#define KQ_IIR_DECAY_MASK              0x003fffffu
+#define KQ_IIR_DECAY_FRAC_BITS         26u
+
+// IIR gain, signed, scale 2^-32
+#define KQ_IIR_GAIN_SHIFT              0u
+#define KQ_IIR_GAIN_MASK               0x3fffffffu
+#define KQ_IIR_GAIN_FRAC_BITS          32u
 
 // QMC, OFFSET and FIR words, signed 16-bit pairs
 #define KQ_COEF_FIRST_SHIFT            0u
