@@ -9,7 +9,7 @@ module kq_ch_regs_chk
 
     localparam int ClipCountWidth = $clog2(Lanes + 1),
     localparam int RuleStepWidth  = 16,
-    localparam int CoefBits       = 896
+    localparam int CoefBits       = 1024
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -58,7 +58,7 @@ module kq_ch_regs_chk
 
   // Reset image, listed from the last IIR B word down to QMC_I
   localparam logic [CoefBits-1:0] CoefReset = {
-    288'd0, 240'd0, 16'h4000, 240'd0, 16'h4000, 32'd0, 32'h4000_0000, 32'h0000_4000
+    416'd0, 240'd0, 16'h4000, 240'd0, 16'h4000, 32'd0, 32'h4000_0000, 32'h0000_4000
   };
 
   logic [7:0] offset;
@@ -245,5 +245,5 @@ bind kq_ch_regs kq_ch_regs_chk #(
     .rule_polarity  (rule_polarity),
     .rule_bit       (rule_bit),
     .rule_step      (rule_step),
-    .coefficients   ({iir_b, iir_a, fir_taps_q, fir_taps_i, qmc_offset, qmc_matrix})
+    .coefficients   ({iir_b, iir_d, fir_taps_q, fir_taps_i, qmc_offset, qmc_matrix})
 );

@@ -6,8 +6,8 @@ module kq_iir_chk
   import kq_pkg::*;
 #(
     localparam int InWidth     = 20,
-    localparam int StateWidth  = 24,
-    localparam int TotalWidth  = 26,
+    localparam int StateWidth  = 56,
+    localparam int TotalWidth  = 57,
     localparam int NumSections = 2
 ) (
     input logic                                         clk,

@@ -12,7 +12,8 @@ module kq_ch_regs
     localparam int RuleStepWidth = RegDataWidth - RuleStepLsb,
     localparam int CoefWidth = 16,
     localparam int FirTaps = 16,
-    localparam int IirCoefWidth = 18,
+    localparam int IirDecayWidth = 22,
+    localparam int IirGainWidth = 30,
     localparam int IirSections = 2
 ) (
     input logic clk,
@@ -54,12 +55,12 @@ module kq_ch_regs
     output logic [NumFrames-1:0][ RuleStepWidth-1:0] rule_step,
 
     // conditioning coefficients
-    output logic [            3:0][  CoefWidth-1:0]                   qmc_matrix,
-    output logic [            1:0][SampleWidth-1:0]                   qmc_offset,
-    output logic [    FirTaps-1:0][  CoefWidth-1:0]                   fir_taps_i,
-    output logic [    FirTaps-1:0][  CoefWidth-1:0]                   fir_taps_q,
-    output logic [IirSections-1:0][      Lanes-1:0][IirCoefWidth-1:0] iir_a,
-    output logic [IirSections-1:0][      Lanes-1:0][IirCoefWidth-1:0] iir_b
+    output logic [            3:0][  CoefWidth-1:0]                    qmc_matrix,
+    output logic [            1:0][SampleWidth-1:0]                    qmc_offset,
+    output logic [    FirTaps-1:0][  CoefWidth-1:0]                    fir_taps_i,
+    output logic [    FirTaps-1:0][  CoefWidth-1:0]                    fir_taps_q,
+    output logic [IirSections-1:0][      Lanes-1:0][IirDecayWidth-1:0] iir_d,
+    output logic [IirSections-1:0][      Lanes-1:0][ IirGainWidth-1:0] iir_b
 );
 
   // ===========================================================================
@@ -109,7 +110,7 @@ module kq_ch_regs
   localparam logic [7:0] RegChRule = 8'h40;
   localparam offset_t OffsetRule = RegChRule[OffsetMsb:OffsetLsb];
 
-  // Coefficient words. The IIR words run A_1, B_1, A_2, B_2 from 0x50, and
+  // Coefficient words. The IIR words run D_1, B_1, D_2, B_2 from 0x50, and
   // each FIR word holds two taps.
   localparam logic [7:0] RegChIir = 8'h50;
   localparam logic [7:0] RegChQmcI = 8'h90;
@@ -157,7 +158,9 @@ module kq_ch_regs
   logic fir_i_access;
   logic fir_q_access;
   logic [FirWordWidth-1:0] fir_word;
-  logic [IirGroups-1:0][Lanes-1:0][IirCoefWidth-1:0] iir_words;
+  logic iir_gain;
+  logic [IirSections-1:0][Lanes-1:0][IirDecayWidth-1:0] decay_words;
+  logic [IirSections-1:0][Lanes-1:0][IirGainWidth-1:0] gain_words;
   logic [RegDataWidth-1:0] read_value;
 
   logic late_flag;
@@ -187,6 +190,7 @@ module kq_ch_regs
   assign iir_access = (offset >= OffsetIir) && (offset < OffsetIir + offset_t'(IirGroups * Lanes));
   assign iir_group = iir_index[IirIndexWidth-1:IirTermWidth];
   assign iir_term = iir_index[IirTermWidth-1:0];
+  assign iir_gain = iir_group[0];
   assign fir_i_access = (offset >> FirWordWidth) == (OffsetFirI >> FirWordWidth);
   assign fir_q_access = (offset >> FirWordWidth) == (OffsetFirQ >> FirWordWidth);
   assign fir_word = offset[FirWordWidth-1:0];
@@ -262,19 +266,23 @@ module kq_ch_regs
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      qmc_matrix <= MatrixReset;
-      qmc_offset <= '0;
-      fir_taps_i <= FirReset;
-      fir_taps_q <= FirReset;
-      iir_words  <= '0;
+      qmc_matrix  <= MatrixReset;
+      qmc_offset  <= '0;
+      fir_taps_i  <= FirReset;
+      fir_taps_q  <= FirReset;
+      decay_words <= '0;
+      gain_words  <= '0;
     end else if (write_ok) begin
       case (offset)
         OffsetQmcI:   qmc_matrix[1:0] <= regs.wdata;
         OffsetQmcQ:   qmc_matrix[3:2] <= regs.wdata;
         OffsetOffset: qmc_offset <= regs.wdata;
         default: begin
-          if (iir_access) begin
-            iir_words[iir_group][iir_term] <= regs.wdata[IirCoefWidth-1:0];
+          if (iir_access && iir_gain) begin
+            gain_words[iir_group[1]][iir_term] <= regs.wdata[IirGainWidth-1:0];
+          end
+          if (iir_access && !iir_gain) begin
+            decay_words[iir_group[1]][iir_term] <= regs.wdata[IirDecayWidth-1:0];
           end
           if (fir_i_access) begin
             {fir_taps_i[{fir_word, 1'b1}], fir_taps_i[{fir_word, 1'b0}]} <= regs.wdata;
@@ -287,10 +295,8 @@ module kq_ch_regs
     end
   end
 
-  for (genvar section = 0; section < IirSections; section++) begin : g_iir
-    assign iir_a[section] = iir_words[2*section];
-    assign iir_b[section] = iir_words[2*section+1];
-  end
+  assign iir_d = decay_words;
+  assign iir_b = gain_words;
 
   // ===========================================================================
   // Command pulses
@@ -380,8 +386,11 @@ module kq_ch_regs
           read_value[RuleBitLsb+:ResultBitWidth] = rule_bit[rule_frame];
           read_value[RuleStepLsb+:RuleStepWidth] = rule_step[rule_frame];
         end
-        if (iir_access) begin
-          read_value[IirCoefWidth-1:0] = iir_words[iir_group][iir_term];
+        if (iir_access && iir_gain) begin
+          read_value[IirGainWidth-1:0] = gain_words[iir_group[1]][iir_term];
+        end
+        if (iir_access && !iir_gain) begin
+          read_value[IirDecayWidth-1:0] = decay_words[iir_group[1]][iir_term];
         end
         if (fir_i_access) begin
           read_value = {fir_taps_i[{fir_word, 1'b1}], fir_taps_i[{fir_word, 1'b0}]};

@@ -29,7 +29,8 @@ module kq_channel
   localparam int RuleStepWidth = 16;
   localparam int CoefWidth = 16;
   localparam int FirTaps = 16;
-  localparam int IirCoefWidth = 18;
+  localparam int IirDecayWidth = 22;
+  localparam int IirGainWidth = 30;
   localparam int IirSections = 2;
 
   kq_instr_if instr_bus ();
@@ -184,12 +185,12 @@ module kq_channel
   );
 
   // conditioning coefficients
-  logic [            3:0][  CoefWidth-1:0]                   qmc_matrix;
-  logic [            1:0][SampleWidth-1:0]                   qmc_offset;
-  logic [    FirTaps-1:0][  CoefWidth-1:0]                   fir_taps_i;
-  logic [    FirTaps-1:0][  CoefWidth-1:0]                   fir_taps_q;
-  logic [IirSections-1:0][      Lanes-1:0][IirCoefWidth-1:0] iir_a;
-  logic [IirSections-1:0][      Lanes-1:0][IirCoefWidth-1:0] iir_b;
+  logic [            3:0][  CoefWidth-1:0]                    qmc_matrix;
+  logic [            1:0][SampleWidth-1:0]                    qmc_offset;
+  logic [    FirTaps-1:0][  CoefWidth-1:0]                    fir_taps_i;
+  logic [    FirTaps-1:0][  CoefWidth-1:0]                    fir_taps_q;
+  logic [IirSections-1:0][      Lanes-1:0][IirDecayWidth-1:0] iir_d;
+  logic [IirSections-1:0][      Lanes-1:0][ IirGainWidth-1:0] iir_b;
 
   kq_cond u_cond (
       .clk         (clk),
@@ -201,7 +202,7 @@ module kq_channel
       .qmc_offset  (qmc_offset),
       .fir_taps_i  (fir_taps_i),
       .fir_taps_q  (fir_taps_q),
-      .iir_a       (iir_a),
+      .iir_d       (iir_d),
       .iir_b       (iir_b),
       .dac_i       (dac_i_o),
       .dac_q       (dac_q_o),
@@ -246,7 +247,7 @@ module kq_channel
       .qmc_offset      (qmc_offset),
       .fir_taps_i      (fir_taps_i),
       .fir_taps_q      (fir_taps_q),
-      .iir_a           (iir_a),
+      .iir_d           (iir_d),
       .iir_b           (iir_b)
   );
 

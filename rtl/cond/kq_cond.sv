@@ -8,24 +8,25 @@ module kq_cond
     localparam int ClipCountWidth = $clog2(Lanes + 1),
     localparam int CoefWidth      = 16,
     localparam int FirTaps        = 16,
-    localparam int IirCoefWidth   = 18,
+    localparam int IirDecayWidth  = 22,
+    localparam int IirGainWidth   = 30,
     localparam int IirSections    = 2
 ) (
-    input  logic                                                                 clk,
-    input  logic                                                                 rst_n,
-           kq_iq_if.sink                                                         in,
-    input  logic                                                                 dc_mode,
-    input  logic         [     SkewWidth-1:0]                                    skew,
-    input  logic         [               3:0][  CoefWidth-1:0]                   qmc_matrix,
-    input  logic         [               1:0][SampleWidth-1:0]                   qmc_offset,
-    input  logic         [       FirTaps-1:0][  CoefWidth-1:0]                   fir_taps_i,
-    input  logic         [       FirTaps-1:0][  CoefWidth-1:0]                   fir_taps_q,
-    input  logic         [   IirSections-1:0][      Lanes-1:0][IirCoefWidth-1:0] iir_a,
-    input  logic         [   IirSections-1:0][      Lanes-1:0][IirCoefWidth-1:0] iir_b,
-    output logic         [         Lanes-1:0][SampleWidth-1:0]                   dac_i,
-    output logic         [         Lanes-1:0][SampleWidth-1:0]                   dac_q,
-    output logic         [ClipCountWidth-1:0]                                    clip_i_count,
-    output logic         [ClipCountWidth-1:0]                                    clip_q_count
+    input  logic                                                                  clk,
+    input  logic                                                                  rst_n,
+           kq_iq_if.sink                                                          in,
+    input  logic                                                                  dc_mode,
+    input  logic         [     SkewWidth-1:0]                                     skew,
+    input  logic         [               3:0][  CoefWidth-1:0]                    qmc_matrix,
+    input  logic         [               1:0][SampleWidth-1:0]                    qmc_offset,
+    input  logic         [       FirTaps-1:0][  CoefWidth-1:0]                    fir_taps_i,
+    input  logic         [       FirTaps-1:0][  CoefWidth-1:0]                    fir_taps_q,
+    input  logic         [   IirSections-1:0][      Lanes-1:0][IirDecayWidth-1:0] iir_d,
+    input  logic         [   IirSections-1:0][      Lanes-1:0][ IirGainWidth-1:0] iir_b,
+    output logic         [         Lanes-1:0][SampleWidth-1:0]                    dac_i,
+    output logic         [         Lanes-1:0][SampleWidth-1:0]                    dac_q,
+    output logic         [ClipCountWidth-1:0]                                     clip_i_count,
+    output logic         [ClipCountWidth-1:0]                                     clip_q_count
 );
 
   // ===========================================================================
@@ -34,8 +35,10 @@ module kq_cond
 
   localparam int X1Width = SampleWidth + 3;
   localparam int X2Width = SampleWidth + 4;
-  localparam int StateWidth = 24;
-  localparam int X3Width = StateWidth + 2;
+  localparam int StateWidth = 56;
+  localparam int StateFrac = 32;
+  localparam int MergeWidth = StateWidth + 2;
+  localparam int X3Width = MergeWidth - StateFrac;
 
   localparam int FirstStage = 10;
   localparam int FirStage = 11;
@@ -46,7 +49,10 @@ module kq_cond
   localparam logic signed [SampleWidth-1:0] SampleMax = {1'b0, {(SampleWidth - 1) {1'b1}}};
   localparam logic signed [SampleWidth-1:0] SampleMin = {1'b1, {(SampleWidth - 1) {1'b0}}};
 
+  localparam logic signed [MergeWidth-1:0] MergeHalf = MergeWidth'(1) <<< (StateFrac - 1);
+
   typedef logic signed [X3Width-1:0] x3_t;
+  typedef logic signed [MergeWidth-1:0] merge_t;
 
   logic pipe_zero[FirstStage:RingStage];
 
@@ -55,13 +61,14 @@ module kq_cond
   logic [Lanes-1:0][X2Width-1:0] x2_i;
   logic [Lanes-1:0][X2Width-1:0] x2_q;
 
-  logic signed [IirCoefWidth-1:0] coef_a[IirSections][Lanes];
-  logic signed [IirCoefWidth-1:0] coef_b[IirSections][Lanes];
+  logic [IirDecayWidth-1:0] coef_d[IirSections][Lanes];
+  logic signed [IirGainWidth-1:0] coef_b[IirSections][Lanes];
   logic [Lanes-1:0][X2Width-1:0] iir_x;
   logic [Lanes-1:0][StateWidth-1:0] section_1;
   logic [Lanes-1:0][StateWidth-1:0] section_2;
   logic [Lanes-1:0][X2Width-1:0] delayed_q[IirStage+1:SumStage];
 
+  merge_t merged[Lanes];
   x3_t x3_i[Lanes];
   x3_t x3_q[Lanes];
   logic [Lanes-1:0][SampleWidth-1:0] saturated_i;
@@ -136,7 +143,7 @@ module kq_cond
   always_comb begin
     for (int section = 0; section < IirSections; section++) begin
       for (int term = 0; term < Lanes; term++) begin
-        coef_a[section][term] = $signed(iir_a[section][term]);
+        coef_d[section][term] = iir_d[section][term];
         coef_b[section][term] = $signed(iir_b[section][term]);
       end
     end
@@ -148,7 +155,7 @@ module kq_cond
       .dc_mode  (dc_mode),
       .zero     (pipe_zero[IirStage]),
       .x_i      (x2_i),
-      .coef_a   (coef_a),
+      .coef_d   (coef_d),
       .coef_b   (coef_b),
       .x_delayed(iir_x),
       .section_1(section_1),
@@ -168,8 +175,9 @@ module kq_cond
   // write. A clamp commutes with the delay, and the DAC sees the same values.
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      x3_i[lane] = x3_t'($signed(iir_x[lane])) + x3_t'($signed(section_1[lane])) +
-          x3_t'($signed(section_2[lane]));
+      merged[lane] = (merge_t'($signed(iir_x[lane])) <<< StateFrac) +
+          merge_t'($signed(section_1[lane])) + merge_t'($signed(section_2[lane])) + MergeHalf;
+      x3_i[lane] = merged[lane][MergeWidth-1:StateFrac];
       x3_q[lane] = x3_t'($signed(delayed_q[SumStage][lane]));
       {clipped_i[lane], saturated_i[lane]} = saturate(x3_i[lane]);
       {clipped_q[lane], saturated_q[lane]} = saturate(x3_q[lane]);

@@ -66,66 +66,68 @@ module kq_ch_regs_tb;
   localparam logic [7:0] RegChFirQ = 8'hc0;
   localparam int IirWords = 16;
   localparam int FirWords = 8;
-  localparam logic [31:0] IirMask = 32'h0003_ffff;
+  localparam logic [31:0] DecayMask = 32'h003f_ffff;
+  localparam logic [31:0] GainMask = 32'h3fff_ffff;
   localparam logic [31:0] Unity = 32'h0000_4000;
 
   localparam int CoefWidth = 16;
   localparam int FirTaps = 16;
-  localparam int IirCoefWidth = 18;
+  localparam int IirDecayWidth = 22;
+  localparam int IirGainWidth = 30;
   localparam int IirSections = 2;
 
-  logic                                                                 clk;
-  logic                                                                 rst_n;
-  int                                                                   cycle;
-  int                                                                   errors;
+  logic                                                                  clk;
+  logic                                                                  rst_n;
+  int                                                                    cycle;
+  int                                                                    errors;
 
   // ===========================================================================
   // Devices under test
   // ===========================================================================
 
   // shared inputs
-  logic                                                                 valid;
-  logic                                                                 write;
-  logic      [  RegAddrWidth-1:0]                                       addr;
-  logic      [  RegDataWidth-1:0]                                       wdata;
-  logic                                                                 active_bank;
-  logic                                                                 armed;
-  logic                                                                 swap_ready;
-  ch_state_e                                                            state;
-  err_code_e                                                            halt_code;
-  logic      [ ProgAddrWidth-1:0]                                       halt_addr;
-  logic      [ ProgAddrWidth-1:0]                                       pc;
-  logic                                                                 busy;
-  logic                                                                 late_flag_set;
-  logic                                                                 invalid_flag_set;
-  logic      [ClipCountWidth-1:0]                                       clip_i_count;
-  logic      [ClipCountWidth-1:0]                                       clip_q_count;
+  logic                                                                  valid;
+  logic                                                                  write;
+  logic      [  RegAddrWidth-1:0]                                        addr;
+  logic      [  RegDataWidth-1:0]                                        wdata;
+  logic                                                                  active_bank;
+  logic                                                                  armed;
+  logic                                                                  swap_ready;
+  ch_state_e                                                             state;
+  err_code_e                                                             halt_code;
+  logic      [ ProgAddrWidth-1:0]                                        halt_addr;
+  logic      [ ProgAddrWidth-1:0]                                        pc;
+  logic                                                                  busy;
+  logic                                                                  late_flag_set;
+  logic                                                                  invalid_flag_set;
+  logic      [ClipCountWidth-1:0]                                        clip_i_count;
+  logic      [ClipCountWidth-1:0]                                        clip_q_count;
 
   // outputs per instance
-  logic                                                                 ack              [Duts];
-  logic                                                                 error            [Duts];
-  err_code_e                                                            error_code       [Duts];
-  logic      [  RegDataWidth-1:0]                                       rdata            [Duts];
-  logic                                                                 bank_write       [Duts];
-  logic                                                                 bank_value       [Duts];
-  logic                                                                 arm              [Duts];
-  logic                                                                 disarm           [Duts];
-  logic                                                                 stop             [Duts];
-  logic      [  TimeoutWidth-1:0]                                       default_timeout  [Duts];
-  logic                                                                 dc_mode          [Duts];
-  logic      [     SlewWidth-1:0]                                       slew             [Duts];
-  logic      [     SkewWidth-1:0]                                       skew             [Duts];
-  logic      [     NumFrames-1:0]                                       rule_enable      [Duts];
-  logic      [     NumFrames-1:0]                                       rule_polarity    [Duts];
-  logic      [     NumFrames-1:0][ResultBitWidth-1:0]                   rule_bit         [Duts];
-  logic      [     NumFrames-1:0][ RuleStepWidth-1:0]                   rule_step        [Duts];
+  logic                                                                  ack              [Duts];
+  logic                                                                  error            [Duts];
+  err_code_e                                                             error_code       [Duts];
+  logic      [  RegDataWidth-1:0]                                        rdata            [Duts];
+  logic                                                                  bank_write       [Duts];
+  logic                                                                  bank_value       [Duts];
+  logic                                                                  arm              [Duts];
+  logic                                                                  disarm           [Duts];
+  logic                                                                  stop             [Duts];
+  logic      [  TimeoutWidth-1:0]                                        default_timeout  [Duts];
+  logic                                                                  dc_mode          [Duts];
+  logic      [     SlewWidth-1:0]                                        slew             [Duts];
+  logic      [     SkewWidth-1:0]                                        skew             [Duts];
+  logic      [     NumFrames-1:0]                                        rule_enable      [Duts];
+  logic      [     NumFrames-1:0]                                        rule_polarity    [Duts];
+  logic      [     NumFrames-1:0][ResultBitWidth-1:0]                    rule_bit         [Duts];
+  logic      [     NumFrames-1:0][ RuleStepWidth-1:0]                    rule_step        [Duts];
 
-  logic      [               3:0][     CoefWidth-1:0]                   qmc_matrix       [Duts];
-  logic      [               1:0][   SampleWidth-1:0]                   qmc_offset       [Duts];
-  logic      [       FirTaps-1:0][     CoefWidth-1:0]                   fir_taps_i       [Duts];
-  logic      [       FirTaps-1:0][     CoefWidth-1:0]                   fir_taps_q       [Duts];
-  logic      [   IirSections-1:0][         Lanes-1:0][IirCoefWidth-1:0] iir_a            [Duts];
-  logic      [   IirSections-1:0][         Lanes-1:0][IirCoefWidth-1:0] iir_b            [Duts];
+  logic      [               3:0][     CoefWidth-1:0]                    qmc_matrix       [Duts];
+  logic      [               1:0][   SampleWidth-1:0]                    qmc_offset       [Duts];
+  logic      [       FirTaps-1:0][     CoefWidth-1:0]                    fir_taps_i       [Duts];
+  logic      [       FirTaps-1:0][     CoefWidth-1:0]                    fir_taps_q       [Duts];
+  logic      [   IirSections-1:0][         Lanes-1:0][IirDecayWidth-1:0] iir_d            [Duts];
+  logic      [   IirSections-1:0][         Lanes-1:0][ IirGainWidth-1:0] iir_b            [Duts];
 
   for (genvar dut = 0; dut < Duts; dut++) begin : g_dut
     kq_reg_if regs ();
@@ -175,7 +177,7 @@ module kq_ch_regs_tb;
         .qmc_offset      (qmc_offset[dut]),
         .fir_taps_i      (fir_taps_i[dut]),
         .fir_taps_q      (fir_taps_q[dut]),
-        .iir_a           (iir_a[dut]),
+        .iir_d           (iir_d[dut]),
         .iir_b           (iir_b[dut])
     );
   end
@@ -339,7 +341,9 @@ module kq_ch_regs_tb;
             rule_count++;
           end
           if (is_coef(offset)) begin
-            next.coef[offset[7:2]] = (offset < RegChQmcI) ? wdata & IirMask : wdata;
+            // IIR decays sit at 0x50 and 0x70, the gains at 0x60 and 0x80
+            if (offset >= RegChQmcI) next.coef[offset[7:2]] = wdata;
+            else next.coef[offset[7:2]] = wdata & (offset[4] ? DecayMask : GainMask);
             coef_count++;
           end
         end
@@ -443,10 +447,10 @@ module kq_ch_regs_tb;
     for (int k = 0; k < IirSections; k++) begin
       for (int p = 0; p < Lanes; p++) begin
         word = RegChIir[7:2] + 6'(8 * k + p);
-        if (32'(iir_a[dut][k][p]) !== model.coef[word] ||
+        if (32'(iir_d[dut][k][p]) !== model.coef[word] ||
             32'(iir_b[dut][k][p]) !== model.coef[word+4]) begin
           $display("FAIL cycle %0d dut %0d: IIR section %0d term %0d %h %h, expected %h %h", cycle,
-                   dut, k + 1, p, iir_a[dut][k][p], iir_b[dut][k][p], model.coef[word],
+                   dut, k + 1, p, iir_d[dut][k][p], iir_b[dut][k][p], model.coef[word],
                    model.coef[word+4]);
           errors++;
         end

@@ -389,7 +389,7 @@ module kq_channel_tb;
       1: begin
         coef = random_fir(identity(1'b1));
         coef.offset = '{signed_field(longint'($urandom), 10), signed_field(longint'($urandom), 10)};
-        a = '{0.999, 0.95};
+        a = '{0.999, 0.99};
         g = '{0.01 * real'($urandom_range(100)) / 100.0, -0.05};
         coef = poles(coef, a, g);
       end
@@ -422,8 +422,8 @@ module kq_channel_tb;
     end
     for (int k = 0; k < IirSections; k++) begin
       for (int p = 0; p < Lanes; p++) begin
-        write_register(8'h50 + 8'(32 * k + 4 * p), 32'(18'(coef.iir_a[k][p])));
-        write_register(8'h60 + 8'(32 * k + 4 * p), 32'(18'(coef.iir_b[k][p])));
+        write_register(8'h50 + 8'(32 * k + 4 * p), 32'(22'(coef.iir_d[k][p])));
+        write_register(8'h60 + 8'(32 * k + 4 * p), 32'(30'(coef.iir_b[k][p])));
       end
     end
   endtask

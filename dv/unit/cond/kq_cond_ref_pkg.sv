@@ -8,11 +8,15 @@ package kq_cond_ref_pkg;
   localparam int CoefWidth = 16;
   localparam int CoefFrac = 14;
   localparam int FirTaps = 16;
-  localparam int IirCoefWidth = 18;
-  localparam int IirFrac = 17;
+  localparam int IirDecayWidth = 22;
+  localparam int IirGainWidth = 30;
+  localparam int IirDecayFrac = 26;
+  localparam int IirGainFrac = 32;
+  localparam int IirCutShift = 27;
   localparam int IirSections = 2;
   localparam int X2Width = 20;
-  localparam int StateWidth = 24;
+  localparam int StateWidth = 56;
+  localparam int StateFrac = 32;
   localparam longint Unity = longint'(1) << CoefFrac;
 
   typedef struct {
@@ -21,7 +25,7 @@ package kq_cond_ref_pkg;
     longint offset[2];
     longint fir_i[FirTaps];
     longint fir_q[FirTaps];
-    longint iir_a[IirSections][Lanes];
+    longint iir_d[IirSections][Lanes];
     longint iir_b[IirSections][Lanes];
   } coef_t;
 
@@ -68,20 +72,20 @@ package kq_cond_ref_pkg;
     coef.fir_q = '{default: 0};
     coef.fir_i[0] = Unity;
     coef.fir_q[0] = Unity;
-    coef.iir_a = '{default: '{default: 0}};
+    coef.iir_d = '{default: '{default: 0}};
     coef.iir_b = '{default: '{default: 0}};
     return coef;
   endfunction
 
-  // Q1.17 look-ahead coefficients of s[n] = a s[n-1] + g x[n] for both sections
+  // Look-ahead decays and gains of s[n] = a s[n-1] + g x[n] for both sections
   function automatic coef_t poles(coef_t coef, real a[IirSections], real g[IirSections]);
     real power;
     for (int k = 0; k < IirSections; k++) begin
       power = 1.0;
       for (int m = 0; m < Lanes; m++) begin
-        coef.iir_b[k][m] = longint'($rtoi(g[k] * power * 131072.0));
+        coef.iir_b[k][m] = longint'($rtoi(g[k] * power * 2.0 ** IirGainFrac));
         power = power * a[k];
-        coef.iir_a[k][m] = longint'($rtoi(power * 131072.0));
+        coef.iir_d[k][m] = longint'($rtoi((1.0 - power) * 2.0 ** IirDecayFrac));
       end
     end
     return coef;
@@ -118,21 +122,25 @@ package kq_cond_ref_pkg;
                                      output longint x3[Lanes]);
     iir_state_t state;
     longint value;
+    longint multiplicand;
+    longint merged[Lanes];
     state.clamps = 0;
-    for (int p = 0; p < Lanes; p++) begin
-      x3[p] = x[p];
-    end
+    merged = '{default: 0};
     for (int k = 0; k < IirSections; k++) begin
+      multiplicand = 2 * (previous.value[k] >>> IirCutShift) + 1;
       for (int p = 0; p < Lanes; p++) begin
-        value = rnd(coef.iir_a[k][p] * previous.value[k], IirFrac);
+        value = previous.value[k] - coef.iir_d[k][p] * multiplicand;
         for (int i = 0; i <= p; i++) begin
-          value += rnd(coef.iir_b[k][p-i] * x[i], IirFrac);
+          value += coef.iir_b[k][p-i] * x[i];
         end
         state.clamps += int'(!fits(value, StateWidth));
         value = clamp(value, StateWidth);
-        x3[p] += value;
+        merged[p] += value;
         if (p == Lanes - 1) state.value[k] = value;
       end
+    end
+    for (int p = 0; p < Lanes; p++) begin
+      x3[p] = x[p] + rnd(merged[p], StateFrac);
     end
     return state;
   endfunction
@@ -157,11 +165,20 @@ package kq_cond_ref_pkg;
     return value;
   endfunction
 
-  function automatic logic [IirSections-1:0][Lanes-1:0][IirCoefWidth-1:0] iir_port(
+  function automatic logic [IirSections-1:0][Lanes-1:0][IirDecayWidth-1:0] decay_port(
       longint coef[IirSections][Lanes]);
-    logic [IirSections-1:0][Lanes-1:0][IirCoefWidth-1:0] value;
+    logic [IirSections-1:0][Lanes-1:0][IirDecayWidth-1:0] value;
     for (int k = 0; k < IirSections; k++) begin
-      for (int p = 0; p < Lanes; p++) value[k][p] = IirCoefWidth'(coef[k][p]);
+      for (int p = 0; p < Lanes; p++) value[k][p] = IirDecayWidth'(coef[k][p]);
+    end
+    return value;
+  endfunction
+
+  function automatic logic [IirSections-1:0][Lanes-1:0][IirGainWidth-1:0] gain_port(
+      longint coef[IirSections][Lanes]);
+    logic [IirSections-1:0][Lanes-1:0][IirGainWidth-1:0] value;
+    for (int k = 0; k < IirSections; k++) begin
+      for (int p = 0; p < Lanes; p++) value[k][p] = IirGainWidth'(coef[k][p]);
     end
     return value;
   endfunction

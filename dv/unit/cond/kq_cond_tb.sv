@@ -55,8 +55,8 @@ module kq_cond_tb;
   logic [1:0][SampleWidth-1:0] qmc_offset;
   logic [FirTaps-1:0][CoefWidth-1:0] fir_taps_i;
   logic [FirTaps-1:0][CoefWidth-1:0] fir_taps_q;
-  logic [IirSections-1:0][Lanes-1:0][IirCoefWidth-1:0] iir_a;
-  logic [IirSections-1:0][Lanes-1:0][IirCoefWidth-1:0] iir_b;
+  logic [IirSections-1:0][Lanes-1:0][IirDecayWidth-1:0] iir_d;
+  logic [IirSections-1:0][Lanes-1:0][IirGainWidth-1:0] iir_b;
   logic [Lanes-1:0][SampleWidth-1:0] dac_i;
   logic [Lanes-1:0][SampleWidth-1:0] dac_q;
   logic [ClipCountWidth-1:0] clip_i_count;
@@ -74,7 +74,7 @@ module kq_cond_tb;
       .qmc_offset  (qmc_offset),
       .fir_taps_i  (fir_taps_i),
       .fir_taps_q  (fir_taps_q),
-      .iir_a       (iir_a),
+      .iir_d       (iir_d),
       .iir_b       (iir_b),
       .dac_i       (dac_i),
       .dac_q       (dac_q),
@@ -302,7 +302,9 @@ module kq_cond_tb;
   function automatic coef_t draw_taps(coef_t coef, profile_e kind, bit rail_q);
     longint taps[FirTaps];
     bit coherent;
-    coherent = (kind == PROFILE_WIDE) && ($urandom_range(1) == 1);
+    // A DC run drives its I taps to the rail, because only a FIR output near
+    // full scale moves an IIR state far enough to reach its clamp.
+    coherent = (kind == PROFILE_WIDE) && ((coef.dc_mode && !rail_q) || ($urandom_range(1) == 1));
     for (int k = 0; k < FirTaps; k++) begin
       taps[k] = draw_signed(CoefWidth, (kind == PROFILE_WIDE) ? 0 : 1024);
     end
@@ -318,7 +320,7 @@ module kq_cond_tb;
     return coef;
   endfunction
 
-  // Large coefficients of one sign, and poles within 64 LSB of one, drive
+  // Large coefficients of one sign, and decays within 64 LSB of zero, drive
   // held inputs into the clamps.
   function automatic longint draw_large(int width);
     longint magnitude;
@@ -326,8 +328,12 @@ module kq_cond_tb;
     return ($urandom_range(1) == 1) ? magnitude : -magnitude;
   endfunction
 
-  function automatic longint near_unity();
-    return longint'(131071) - longint'($urandom_range(64));
+  function automatic longint small_decay();
+    return longint'($urandom_range(63));
+  endfunction
+
+  function automatic longint draw_decay();
+    return longint'($urandom_range((1 << IirDecayWidth) - 1));
   endfunction
 
   function automatic coef_t draw_iir(coef_t coef, profile_e kind);
@@ -338,8 +344,8 @@ module kq_cond_tb;
         bit coherent;
         coherent = (k == 0) || ($urandom_range(1) == 1);
         for (int p = 0; p < Lanes; p++) begin
-          coef.iir_a[k][p] = coherent ? near_unity() : draw_signed(IirCoefWidth, 0);
-          coef.iir_b[k][p] = coherent ? draw_large(IirCoefWidth) : draw_signed(IirCoefWidth, 0);
+          coef.iir_d[k][p] = coherent ? small_decay() : draw_decay();
+          coef.iir_b[k][p] = coherent ? draw_large(IirGainWidth) : draw_signed(IirGainWidth, 0);
           if (coherent && p > 0 && (coef.iir_b[k][p] < 0) != (coef.iir_b[k][0] < 0)) begin
             coef.iir_b[k][p] = -coef.iir_b[k][p];
           end
@@ -347,10 +353,10 @@ module kq_cond_tb;
       end
       return coef;
     end
-    a = '{0.999, 0.9 + 0.09 * real'($urandom_range(100)) / 100.0};
+    a = '{0.999, 0.985 + 0.014 * real'($urandom_range(100)) / 100.0};
     g = '{
         0.02 * (real'($urandom_range(200)) / 100.0 - 1.0),
-        0.2 * (real'($urandom_range(200)) / 100.0 - 1.0)
+        0.1 * (real'($urandom_range(200)) / 100.0 - 1.0)
     };
     return poles(coef, a, g);
   endfunction
@@ -385,8 +391,8 @@ module kq_cond_tb;
     qmc_offset = offset_port(coef);
     fir_taps_i = taps_port(coef.fir_i);
     fir_taps_q = taps_port(coef.fir_q);
-    iir_a      = iir_port(coef.iir_a);
-    iir_b      = iir_port(coef.iir_b);
+    iir_d      = decay_port(coef.iir_d);
+    iir_b      = gain_port(coef.iir_b);
   endtask
 
   // ===========================================================================

@@ -24,7 +24,7 @@ RESET_CYCLES = 4
 # Coefficients
 # =============================================================================
 
-# name, width, reset value
+# name, width, reset value. The IIR decays are unsigned, every other value signed.
 COEFFICIENTS = (
     [
         ("m11", 16, 0x4000),
@@ -36,11 +36,12 @@ COEFFICIENTS = (
     ]
     + [(f"fir_i{tap}", 16, 0x4000 if tap == 0 else 0) for tap in range(16)]
     + [(f"fir_q{tap}", 16, 0x4000 if tap == 0 else 0) for tap in range(16)]
-    + [(f"iir_a1_{p}", 18, 0) for p in range(4)]
-    + [(f"iir_b1_{m}", 18, 0) for m in range(4)]
-    + [(f"iir_a2_{p}", 18, 0) for p in range(4)]
-    + [(f"iir_b2_{m}", 18, 0) for m in range(4)]
+    + [(f"iir_d1_{p}", 22, 0) for p in range(4)]
+    + [(f"iir_b1_{m}", 30, 0) for m in range(4)]
+    + [(f"iir_d2_{p}", 22, 0) for p in range(4)]
+    + [(f"iir_b2_{m}", 30, 0) for m in range(4)]
 )
+UNSIGNED = {name for name, _, _ in COEFFICIENTS if name.startswith("iir_d")}
 
 COEF_INDEX = {name: index for index, (name, _, _) in enumerate(COEFFICIENTS)}
 COEF_WIDTH = np.array([width for _, width, _ in COEFFICIENTS], dtype=np.int64)
@@ -50,6 +51,8 @@ COEF_COUNT = len(COEFFICIENTS)
 
 def coef_range(name):
     width = int(COEF_WIDTH[COEF_INDEX[name]])
+    if name in UNSIGNED:
+        return 0, (1 << width) - 1
     return -(1 << (width - 1)), (1 << (width - 1)) - 1
 
 
@@ -58,7 +61,7 @@ def fir_names(lane):
 
 
 def iir_names(section):
-    return [f"iir_a{section}_{p}" for p in range(4)], [f"iir_b{section}_{m}" for m in range(4)]
+    return [f"iir_d{section}_{p}" for p in range(4)], [f"iir_b{section}_{m}" for m in range(4)]
 
 
 # =============================================================================

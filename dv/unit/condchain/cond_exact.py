@@ -60,7 +60,8 @@ def fixed_point(value, name, fraction):
 
 def draw_extreme(rng, name):
     low, high = coef_range(name)
-    return int(rng.choice([low, low + 1, high, high - 1, 0, 1, -1, high // 2, low // 2]))
+    values = [low, low + 1, high, high - 1, 0, 1, -1, high // 2, low // 2]
+    return int(rng.choice([value for value in values if low <= value <= high]))
 
 
 def draw_uniform(rng, name):
@@ -69,13 +70,17 @@ def draw_uniform(rng, name):
 
 
 def iir_from_pole(rng, section, pole, gain):
-    a_names, b_names = iir_names(section)
+    d_names, b_names = iir_names(section)
     values = {}
-    for p, name in enumerate(a_names):
-        values[name] = fixed_point(pole ** (p + 1), name, 17)
+    for p, name in enumerate(d_names):
+        values[name] = fixed_point(1 - pole ** (p + 1), name, 26)
     for m, name in enumerate(b_names):
-        values[name] = fixed_point(gain * pole**m, name, 17)
+        values[name] = fixed_point(gain * pole**m, name, 32)
     return values
+
+
+def pole_of(tau):
+    return float(np.exp(-1 / tau))
 
 
 def draw_plausible(rng):
@@ -93,16 +98,18 @@ def draw_plausible(rng):
         for name, tap in zip(fir_names(lane), taps):
             values[name] = fixed_point(tap, name, 14)
     for section in (1, 2):
-        pole = 1 - 10 ** rng.uniform(-4.5, -1)
-        values.update(iir_from_pole(rng, section, pole, rng.uniform(-0.03, 0.03)))
+        tau = 2 ** rng.uniform(6, 20)
+        values.update(iir_from_pole(rng, section, pole_of(tau), rng.uniform(-2, 2) / tau))
     return values
 
 
 def draw_bias(rng):
+    """Section 1 an integrator, the exact inverse of a bias tee, section 2 moderate."""
     values = {name: int(value) for name, _, value in COEFFICIENTS}
     values["offset_i"] = int(rng.integers(-500, 501))
-    values.update(iir_from_pole(rng, 1, 1 - 2.0**-17, rng.uniform(1e-5, 1e-3)))
-    values.update(iir_from_pole(rng, 2, 1 - 10 ** rng.uniform(-3, -1.5), rng.uniform(-0.02, 0.02)))
+    values.update(iir_from_pole(rng, 1, 1.0, 1 / 2 ** rng.uniform(8, 20)))
+    tau = 2 ** rng.uniform(6, 12)
+    values.update(iir_from_pole(rng, 2, pole_of(tau), rng.uniform(-0.5, 0.5) / tau))
     return values
 
 
@@ -114,24 +121,26 @@ def draw_rails(rng):
         for name in group:
             high = coef_range(name)[1]
             values[name] = int(rng.integers(high // 2, high + 1)) * sign
+    # Small decays and large gains, so the states run into their clamps
     for section in (1, 2):
-        a_names, b_names = iir_names(section)
-        for name in a_names:
-            values[name] = coef_range(name)[1] - int(rng.integers(0, 64))
+        d_names, b_names = iir_names(section)
+        for name in d_names:
+            values[name] = int(rng.integers(0, 64))
         for name in b_names:
-            values[name] = int(rng.integers(1 << 15, coef_range(name)[1] + 1))
+            high = coef_range(name)[1]
+            values[name] = int(rng.integers(high // 2, high + 1))
     return values
 
 
 def draw_cancel(rng):
-    """Section 1 subtracts the FIR output, so a clamped FIR sum shows at the DAC."""
+    """Section 1 ramps against the FIR output, so a clamped FIR sum shows at the DAC."""
     values = draw_rails(rng)
-    a_names, b_names = iir_names(1)
-    for name in a_names:
+    d_names, b_names = iir_names(1)
+    for name in d_names:
         values[name] = 0
     values[b_names[0]] = coef_range(b_names[0])[0]
     for name in b_names[1:]:
-        values[name] = int(rng.integers(-3000, 3001))
+        values[name] = int(rng.integers(-(1 << 20), (1 << 20) + 1))
     for name in sum(iir_names(2), []):
         values[name] = 0
     return values
@@ -141,7 +150,7 @@ def draw_recover(rng):
     """A decaying section driven onto its rail, so the clamped state shows."""
     values = draw_rails(rng)
     values["offset_i"] = 0
-    values.update(iir_from_pole(rng, 1, rng.uniform(0.95, 0.975), rng.uniform(0.95, 0.99)))
+    values.update(iir_from_pole(rng, 1, pole_of(2 ** rng.uniform(7.2, 7.6)), rng.uniform(0.12, 0.124)))
     for name in sum(iir_names(2), []):
         values[name] = 0
     return values
@@ -273,7 +282,7 @@ def describe(inputs, cycle, lane):
     coef = inputs["coef"][word]
     mode = "DC" if inputs["dc_mode"][word] else "RF"
     shown = ("m11", "m12", "m21", "m22", "offset_i", "offset_q", "fir_i0", "fir_i1", "fir_q0",
-             "iir_a1_3", "iir_b1_0", "iir_a2_3", "iir_b2_0")
+             "iir_d1_3", "iir_b1_0", "iir_d2_3", "iir_b2_0")
     setting = " ".join(f"{name}={int(coef[COEF_INDEX[name]])}" for name in shown)
     samples = f"I {inputs['i'][word].tolist()} Q {inputs['q'][word].tolist()}"
     return f"{mode} skew {skew}, word {word} lane {sample % LANES}, input {samples}, {setting}"

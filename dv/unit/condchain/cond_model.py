@@ -9,10 +9,11 @@ from cond_bench import CLIP_DELAY, COEF_INDEX, DAC_DELAY, LANES, fir_names, iir_
 TAPS       = 16
 X1_BITS    = 19
 X2_BITS    = 20
-STATE_BITS = 24
+STATE_BITS = 56
+STATE_FRAC = 32
+CUT_SHIFT  = 27
 QMC_SHIFT  = 14
 FIR_SHIFT  = 14
-IIR_SHIFT  = 17
 
 # Each block samples its coefficients once per word, this many cycles after
 # the word is at the input. A live change therefore reaches the matrix two
@@ -91,25 +92,23 @@ def fir(x1, taps):
 
 
 def feed_forward(x2, b_coef):
-    """Sum of rnd(B[p - j] * x_j, 17) over j <= p for every word and p."""
+    """Exact sum of B[p - j] * x_j over j <= p for every word and p."""
     terms = np.zeros_like(x2)
     for p in range(LANES):
         for j in range(p + 1):
-            terms[:, p] += rnd(b_coef[:, p - j] * x2[:, j], IIR_SHIFT)
+            terms[:, p] += b_coef[:, p - j] * x2[:, j]
     return terms
 
 
 def iir(x2, inputs, coef, masked):
     """Both look-ahead sections on the I lane of DC words."""
     active = inputs["dc_mode"] & ~masked
-    x3 = x2.copy()
+    total = np.zeros_like(x2)
     clamps = 0
     for section in (1, 2):
-        a_names, b_names = iir_names(section)
-        a_coef = coef(a_names, "iir")
-        terms = feed_forward(x2, coef(b_names, "iir"))
-        a_list = a_coef.tolist()
-        terms_list = terms.tolist()
+        d_names, b_names = iir_names(section)
+        d_list = coef(d_names, "iir").tolist()
+        terms_list = feed_forward(x2, coef(b_names, "iir")).tolist()
         out = np.zeros_like(x2)
         state = 0
         previous = -2
@@ -117,16 +116,17 @@ def iir(x2, inputs, coef, masked):
             if word != previous + 1:
                 state = 0
             previous = word
+            multiplicand = 2 * (state >> CUT_SHIFT) + 1
             row = []
             for p in range(LANES):
-                full = rnd(a_list[word][p] * state, IIR_SHIFT) + terms_list[word][p]
+                full = state - d_list[word][p] * multiplicand + terms_list[word][p]
                 value = min(max(full, -(1 << (STATE_BITS - 1))), (1 << (STATE_BITS - 1)) - 1)
                 clamps += value != full
                 row.append(value)
             out[word] = row
             state = row[-1]
-        x3 += out
-    return x3, clamps
+        total += out
+    return x2 + rnd(total, STATE_FRAC), clamps
 
 
 def run(inputs, delay=None):

@@ -13,10 +13,17 @@ from scipy import signal
 from cond_bench import COEF_RESET, COEFFICIENTS, DAC_DELAY, LANES, Stimulus, fir_names, iir_names, run_bench
 
 FIR_ONE     = 1 << 14
-IIR_ONE     = 1 << 17
+DECAY_ONE   = 1 << 26
+GAIN_ONE    = 1 << 32
 STATE_MAX   = (1 << 23) - 1
 OUTPUT_MAX  = 32767
 FLOAT_SLACK = 1e-6
+
+# Supported time constants of an IIR section in samples, and the tolerance of
+# the IIR against the real-valued look-ahead filter (specification 6.5.1)
+TAU_MIN       = 64
+TAU_MAX       = 1 << 20
+IIR_TOLERANCE = 0.5 + 2 * 2.0**-6
 
 # Bias tee: one-pole high-pass with a 4096-sample (3.2 us) time constant,
 # driven by a pulse as long as the time constant
@@ -24,7 +31,6 @@ BIAS_TAU       = 4096.0
 BIAS_PULSE     = 4096
 BIAS_TAIL      = 2048
 BIAS_AMPLITUDE = 15000
-IDEAL_POLE     = 1 - 2.0**-17
 
 
 # =============================================================================
@@ -49,64 +55,47 @@ def fir_setting(lane, codes):
 
 
 def iir_setting(section, pole, gain):
-    """Codes of A[p] = pole^(p+1) and B[m] = gain * pole^m, and their real values."""
+    """Codes of D[p] = 1 - pole^(p+1) and B[m] = gain * pole^m."""
     powers = np.arange(LANES)
-    a_codes = quantize(pole ** (powers + 1), IIR_ONE, 18, "A")
-    b_codes = quantize(gain * pole**powers, IIR_ONE, 18, "B")
-    a_names, b_names = iir_names(section)
-    setting = dict(zip(a_names, a_codes.tolist()))
+    d_codes = np.rint((1 - pole ** (powers + 1)) * DECAY_ONE).astype(np.int64)
+    if np.any(d_codes < 0) or np.any(d_codes >= 1 << 22):
+        raise ValueError("D does not fit its format")
+    b_codes = quantize(gain * pole**powers, GAIN_ONE, 30, "B")
+    d_names, b_names = iir_names(section)
+    setting = dict(zip(d_names, d_codes.tolist()))
     setting.update(zip(b_names, b_codes.tolist()))
-    return setting, a_codes, b_codes
+    return setting, d_codes, b_codes
 
 
 # =============================================================================
-# Bounds
+# Reference
 # =============================================================================
 
 
-def section_bound(x, pole, gain, a_codes, b_codes):
-    """Worst case of |RTL - ideal| for one look-ahead section, per sample.
+def look_ahead(x, d_codes, b_codes):
+    """One section in real arithmetic on the programmed codes.
 
-    Each section output v_p holds one rounded A product and p + 1 rounded B
-    products, each off by at most half an LSB. The coefficient errors act on
-    the ideal state and on the input, and the state error carries over with
-    the programmed A[p]. The second result bounds the change of the error
-    from the state entering the cycle to each sample of the cycle.
+    The state at the end of each cycle is a first-order recursion at the cycle
+    rate, s(t) = A[3] s(t-1) + sum B[3-j] x_j, run by lfilter. Each sample p of
+    a cycle is then A[p] s(t-1) + sum over j <= p of B[p-j] x_j.
     """
-    if pole == 0 and gain == 0:
-        return np.zeros(len(x)), np.zeros(len(x)), 0.0
-    powers = np.arange(LANES)
-    a_error = np.abs(a_codes / IIR_ONE - pole ** (powers + 1))
-    b_error = np.abs(b_codes / IIR_ONE - gain * pole**powers)
-    a_size = np.abs(a_codes / IIR_ONE)
-    a_drift = np.abs(a_codes / IIR_ONE - 1)
-
-    ideal = signal.lfilter([gain], [1.0, -pole], x)
-    words = np.abs(x).reshape(-1, LANES)
-    entry = np.concatenate(([0.0], np.abs(ideal[LANES - 1 :: LANES])[:-1]))
-
-    bound = np.zeros(words.shape)
-    change = np.zeros(words.shape)
-    carried = 0.0
-    for t in range(len(words)):
-        for p in range(LANES):
-            fresh = a_error[p] * entry[t] + np.dot(b_error[p::-1], words[t, : p + 1]) + (p + 2) / 2
-            bound[t, p] = a_size[p] * carried + fresh
-            change[t, p] = a_drift[p] * carried + fresh
-        carried = bound[t, LANES - 1]
-    peak = float(np.max(np.abs(ideal)) + np.max(bound))
-    return bound.reshape(-1), change.reshape(-1), peak
+    decay = 1 - d_codes / DECAY_ONE
+    gain = b_codes / GAIN_ONE
+    words = np.asarray(x, dtype=float).reshape(-1, LANES)
+    feed = np.zeros(words.shape)
+    for p in range(LANES):
+        for j in range(p + 1):
+            feed[:, p] += gain[p - j] * words[:, j]
+    state = signal.lfilter([1.0], [1.0, -decay[LANES - 1]], feed[:, LANES - 1])
+    entry = np.concatenate(([0.0], state[:-1]))
+    return (decay[None, :] * entry[:, None] + feed).reshape(-1)
 
 
-def ideal_correction(x, sections):
+def ideal_correction(x, codes):
     y = np.asarray(x, dtype=float).copy()
-    for pole, gain in sections:
-        y += signal.lfilter([gain], [1.0, -pole], x)
+    for d_codes, b_codes in codes:
+        y += look_ahead(x, d_codes, b_codes)
     return y
-
-
-def l1_gain(sections):
-    return 1 + sum(abs(gain) / (1 - abs(pole)) for pole, gain in sections)
 
 
 # =============================================================================
@@ -278,104 +267,104 @@ class MatrixCheck(Check):
 
 
 class IirCheck(Check):
-    """DC mode, identity FIR, both sections against the ideal one-pole sum."""
+    """DC mode, identity FIR, both sections against the real-valued look-ahead filter."""
 
     dc_mode = 1
 
-    def __init__(self, rng, name, shape, sections=((0.995, 0.004), (0.9, -0.03))):
+    def __init__(self, rng, name, shape, sections):
         super().__init__(rng)
         self.name = name
         self.shape = shape
         self.sections = sections
         self.codes = []
         for number, (pole, gain) in enumerate(sections, start=1):
-            setting, a_codes, b_codes = iir_setting(number, pole, gain)
+            setting, d_codes, b_codes = iir_setting(number, pole, gain)
             self.setting.update(setting)
-            self.codes.append((a_codes, b_codes))
+            self.codes.append((d_codes, b_codes))
+
+    def samples(self):
+        if self.shape == "impulse":
+            return impulses(4, 2048, 20000)
+        if self.shape == "step":
+            return steps(8192, 10000)
+        return np.rint(self.rng.uniform(-8000, 8000, 8192))
 
     def stimulus(self):
-        if self.shape == "impulse":
-            self.ideal = impulses(4, 2048, 20000)
-        elif self.shape == "step":
-            self.ideal = steps(8192, 10000)
-        else:
-            self.ideal = self.rng.uniform(-8000, 8000, 8192)
-        quantized = np.rint(self.ideal)
-        noise = self.rng.integers(-32768, 32768, (len(quantized) // LANES, LANES))
-        return as_words(quantized), noise
+        self.x = self.samples()
+        noise = self.rng.integers(-32768, 32768, (len(self.x) // LANES, LANES))
+        return as_words(self.x), noise
 
-    def bounds(self):
-        """Per-sample bound of |RTL - ideal| and a check that nothing saturates."""
-        quantized = np.rint(self.ideal)
-        total = np.zeros(len(quantized))
-        for (pole, gain), (a_codes, b_codes) in zip(self.sections, self.codes):
-            bound, _, peak = section_bound(quantized, pole, gain, a_codes, b_codes)
-            if peak >= STATE_MAX:
+    def reference(self):
+        """The filter output, after checking that no state or output clamps."""
+        for d_codes, b_codes in self.codes:
+            if np.max(np.abs(look_ahead(self.x, d_codes, b_codes))) + 1 >= STATE_MAX:
                 raise ValueError(f"{self.name}: section state may saturate")
-            total += bound
-        total += np.max(np.abs(quantized - self.ideal)) * l1_gain(self.sections)
-        expected = ideal_correction(self.ideal, self.sections)
-        if np.max(np.abs(expected) + total) >= OUTPUT_MAX:
+        expected = ideal_correction(self.x, self.codes)
+        if np.max(np.abs(expected)) + IIR_TOLERANCE >= OUTPUT_MAX:
             raise ValueError(f"{self.name}: output may clip")
-        return expected, total
+        return expected
 
     def judge(self, out_i, out_q):
-        expected, limit = self.bounds()
-        error = np.abs(out_i - expected)
-        passed = bool(np.all(error <= limit + FLOAT_SLACK)) and not np.any(out_q)
+        expected = self.reference()
+        error = float(np.max(np.abs(out_i - expected)))
+        passed = error <= IIR_TOLERANCE + FLOAT_SLACK and not np.any(out_q)
         extra = "" if not np.any(out_q) else "Q lane not zero in DC mode"
-        return passed, summary(self.name, passed, len(out_i), float(np.max(error)), float(np.max(limit)), extra)
+        return passed, summary(self.name, passed, len(out_i), error, IIR_TOLERANCE, extra)
+
+
+class PulseCheck(IirCheck):
+    """Pulses several time constants long at one end of the supported range."""
+
+    def __init__(self, rng, name, tau, pulses):
+        pole = float(np.exp(-1 / tau))
+        super().__init__(rng, name, "pulse", ((pole, 0.8 / tau), (pole, -0.4 / tau)))
+        self.tau = tau
+        self.pulses = pulses
+
+    def samples(self):
+        parts = []
+        for length, amplitude in self.pulses:
+            parts.append(np.full(length, float(amplitude)))
+            parts.append(np.zeros(length // 2))
+        x = np.concatenate(parts)
+        return np.concatenate((x, np.zeros(-len(x) % LANES)))
+
+    def judge(self, out_i, out_q):
+        passed, line = super().judge(out_i, out_q)
+        return passed, f"{line}, tau {self.tau} samples, longest pulse {max(n for n, _ in self.pulses)} samples"
 
 
 class BiasTeeCheck(IirCheck):
-    """A long DC pulse, corrected by section 1, through a one-pole bias tee."""
+    """A long DC pulse through a one-pole bias tee, corrected by an integrator."""
 
     def __init__(self, rng):
         self.alpha = np.exp(-1 / BIAS_TAU)
-        gain = 1 / self.alpha - 1
-        super().__init__(rng, "bias_tee", "pulse", ((IDEAL_POLE, gain), (0.0, 0.0)))
+        super().__init__(rng, "bias_tee", "pulse", ((1.0, 1 / self.alpha - 1), (1.0, 0.0)))
 
-    def stimulus(self):
-        self.ideal = np.concatenate((np.full(BIAS_PULSE, float(BIAS_AMPLITUDE)), np.zeros(BIAS_TAIL)))
-        noise = self.rng.integers(-32768, 32768, (len(self.ideal) // LANES, LANES))
-        return as_words(self.ideal), noise
+    def samples(self):
+        return np.concatenate((np.full(BIAS_PULSE, float(BIAS_AMPLITUDE)), np.zeros(BIAS_TAIL)))
 
     def bias_tee(self, x):
         return signal.lfilter([self.alpha, -self.alpha], [1.0, -self.alpha], x)
-
-    def flatness_bound(self):
-        """Per-sample bound of |bias_tee(RTL) - bias_tee(ideal)|.
-
-        The RTL error is split into the state error entering each cycle, which
-        steps once per cycle, and its change inside the cycle. The bias tee
-        sums the steps with weights alpha^k, and it passes the change inside a
-        cycle with at most its l1 gain of 2 alpha.
-        """
-        pole, gain = self.sections[0]
-        a_codes, b_codes = self.codes[0]
-        _, change, _ = section_bound(np.rint(self.ideal), pole, gain, a_codes, b_codes)
-        kicks = np.zeros(len(change))
-        kicks[LANES::LANES] = change[LANES - 1 :: LANES][:-1]
-        stepped = signal.lfilter([self.alpha], [1.0, -self.alpha], kicks)
-        return stepped + 2 * self.alpha * float(np.max(change))
 
     def judge(self, out_i, out_q):
         passed, line = super().judge(out_i, out_q)
         lines = [line]
 
+        # The bias tee passes the output error with at most its l1 gain of 2 alpha
         plateau = slice(0, BIAS_PULSE)
-        ideal_after = self.bias_tee(ideal_correction(self.ideal, self.sections))
+        ideal_after = self.bias_tee(self.reference())
         seen_after = self.bias_tee(out_i)
-        droop = 1 - self.bias_tee(self.ideal)[BIAS_PULSE - 1] / BIAS_AMPLITUDE
+        droop = 1 - self.bias_tee(self.x)[BIAS_PULSE - 1] / BIAS_AMPLITUDE
 
-        residual = np.abs(ideal_after[plateau] - BIAS_AMPLITUDE)
-        tolerance = float(np.max(residual + self.flatness_bound()[plateau])) / BIAS_AMPLITUDE
+        residual = float(np.max(np.abs(ideal_after[plateau] - BIAS_AMPLITUDE)))
+        tolerance = (residual + 2 * self.alpha * IIR_TOLERANCE) / BIAS_AMPLITUDE
         flatness = float(np.max(np.abs(seen_after[plateau] - BIAS_AMPLITUDE))) / BIAS_AMPLITUDE
         flat = flatness <= tolerance
         lines.append(
             f"{'PASS' if flat else 'FAIL'} bias_tee_flatness: tau {BIAS_TAU:.0f} samples, "
             f"pulse {BIAS_PULSE} samples of {BIAS_AMPLITUDE}, droop uncorrected {100 * droop:.1f}%, "
-            f"corrected {100 * flatness:.2f}%, tolerance {100 * tolerance:.2f}%"
+            f"corrected {100 * flatness:.4f}%, tolerance {100 * tolerance:.4f}%"
         )
         return passed and flat, "\n".join(lines)
 
@@ -385,15 +374,21 @@ class BiasTeeCheck(IirCheck):
 # =============================================================================
 
 
+# Poles of time constants 200 and 5,000 samples, gains of either sign
+MODERATE = ((float(np.exp(-1 / 200)), 0.004), (float(np.exp(-1 / 5000)), -1e-4))
+
+
 def build_checks(rng):
     return [
         FirCheck(rng, "fir_impulse", "impulse"),
         FirCheck(rng, "fir_step", "step"),
         FirCheck(rng, "fir_random", "random"),
         MatrixCheck(rng),
-        IirCheck(rng, "iir_impulse", "impulse"),
-        IirCheck(rng, "iir_step", "step"),
-        IirCheck(rng, "iir_random", "random"),
+        IirCheck(rng, "iir_impulse", "impulse", MODERATE),
+        IirCheck(rng, "iir_step", "step", MODERATE),
+        IirCheck(rng, "iir_random", "random", MODERATE),
+        PulseCheck(rng, "iir_tau_min", TAU_MIN, [(8 * TAU_MIN, 20000), (4 * TAU_MIN, -21000), (TAU_MIN, 22000)]),
+        PulseCheck(rng, "iir_tau_max", TAU_MAX, [(3 * TAU_MAX, 18000)]),
         BiasTeeCheck(rng),
     ]
 

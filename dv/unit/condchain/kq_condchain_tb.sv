@@ -8,7 +8,9 @@ module kq_condchain_tb;
   localparam int ClipCountWidth = $clog2(Lanes + 1);
   localparam int CoefWidth = 16;
   localparam int FirTaps = 16;
-  localparam int IirCoefWidth = 18;
+  localparam int IirDecayWidth = 22;
+  localparam int IirGainWidth = 30;
+  localparam int SlotWidth = IirGainWidth;
   localparam int IirSections = 2;
 
   // Coefficient numbers used by the stimulus file
@@ -22,24 +24,24 @@ module kq_condchain_tb;
 
   localparam int SampleFields = 4 + 2 * Lanes;
 
-  logic                                                         clk;
-  logic                                                         rst_n;
-  logic                                                         dc_mode;
-  logic [     SkewWidth-1:0]                                    skew;
-  logic [  IirCoefWidth-1:0]                                    coef         [CoefCount];
-  logic [  IirCoefWidth-1:0]                                    coef_next    [CoefCount];
+  logic                                                          clk;
+  logic                                                          rst_n;
+  logic                                                          dc_mode;
+  logic [     SkewWidth-1:0]                                     skew;
+  logic [     SlotWidth-1:0]                                     coef         [CoefCount];
+  logic [     SlotWidth-1:0]                                     coef_next    [CoefCount];
 
-  logic [               3:0][  CoefWidth-1:0]                   qmc_matrix;
-  logic [               1:0][SampleWidth-1:0]                   qmc_offset;
-  logic [       FirTaps-1:0][  CoefWidth-1:0]                   fir_taps_i;
-  logic [       FirTaps-1:0][  CoefWidth-1:0]                   fir_taps_q;
-  logic [   IirSections-1:0][      Lanes-1:0][IirCoefWidth-1:0] iir_a;
-  logic [   IirSections-1:0][      Lanes-1:0][IirCoefWidth-1:0] iir_b;
+  logic [               3:0][  CoefWidth-1:0]                    qmc_matrix;
+  logic [               1:0][SampleWidth-1:0]                    qmc_offset;
+  logic [       FirTaps-1:0][  CoefWidth-1:0]                    fir_taps_i;
+  logic [       FirTaps-1:0][  CoefWidth-1:0]                    fir_taps_q;
+  logic [   IirSections-1:0][      Lanes-1:0][IirDecayWidth-1:0] iir_d;
+  logic [   IirSections-1:0][      Lanes-1:0][ IirGainWidth-1:0] iir_b;
 
-  logic [         Lanes-1:0][SampleWidth-1:0]                   dac_i;
-  logic [         Lanes-1:0][SampleWidth-1:0]                   dac_q;
-  logic [ClipCountWidth-1:0]                                    clip_i_count;
-  logic [ClipCountWidth-1:0]                                    clip_q_count;
+  logic [         Lanes-1:0][SampleWidth-1:0]                    dac_i;
+  logic [         Lanes-1:0][SampleWidth-1:0]                    dac_q;
+  logic [ClipCountWidth-1:0]                                     clip_i_count;
+  logic [ClipCountWidth-1:0]                                     clip_q_count;
 
   kq_iq_if #(.Width(SampleWidth)) stage9 ();
 
@@ -53,7 +55,7 @@ module kq_condchain_tb;
       .qmc_offset  (qmc_offset),
       .fir_taps_i  (fir_taps_i),
       .fir_taps_q  (fir_taps_q),
-      .iir_a       (iir_a),
+      .iir_d       (iir_d),
       .iir_b       (iir_b),
       .dac_i       (dac_i),
       .dac_q       (dac_q),
@@ -78,7 +80,7 @@ module kq_condchain_tb;
     end
     for (int section = 0; section < IirSections; section++) begin
       for (int lane = 0; lane < Lanes; lane++) begin
-        iir_a[section][lane] = coef[IirBase+section*IirPerSection+lane];
+        iir_d[section][lane] = coef[IirBase+section*IirPerSection+lane][IirDecayWidth-1:0];
         iir_b[section][lane] = coef[IirBase+section*IirPerSection+Lanes+lane];
       end
     end
@@ -110,27 +112,27 @@ module kq_condchain_tb;
   endfunction
 
   initial begin
-    string                    stim_path;
-    string                    trace_path;
-    string                    kind;
-    int                       stim;
-    int                       trace;
-    int                       fields;
-    int                       index;
-    logic  [IirCoefWidth-1:0] value;
-    logic                     reset_level;
-    logic                     zero;
-    logic                     mode;
-    logic  [   SkewWidth-1:0] delay;
-    logic  [ SampleWidth-1:0] sample      [2*Lanes];
+    string                   stim_path;
+    string                   trace_path;
+    string                   kind;
+    int                      stim;
+    int                      trace;
+    int                      fields;
+    int                      index;
+    logic  [  SlotWidth-1:0] value;
+    logic                    reset_level;
+    logic                    zero;
+    logic                    mode;
+    logic  [  SkewWidth-1:0] delay;
+    logic  [SampleWidth-1:0] sample      [2*Lanes];
 
     for (int number = 0; number < CoefCount; number++) begin
       coef_next[number] = '0;
     end
-    coef_next[QmcBase]   = IirCoefWidth'(16'h4000);
-    coef_next[QmcBase+3] = IirCoefWidth'(16'h4000);
-    coef_next[FirIBase]  = IirCoefWidth'(16'h4000);
-    coef_next[FirQBase]  = IirCoefWidth'(16'h4000);
+    coef_next[QmcBase]   = SlotWidth'(16'h4000);
+    coef_next[QmcBase+3] = SlotWidth'(16'h4000);
+    coef_next[FirIBase]  = SlotWidth'(16'h4000);
+    coef_next[FirQBase]  = SlotWidth'(16'h4000);
     coef                 = coef_next;
     rst_n                = 1'b0;
     dc_mode              = 1'b0;

@@ -8,7 +8,7 @@ set -uo pipefail
 check=$1
 shift
 here=dv/unit/condchain
-build=build/condchain_tb/$check
+build=${BUILD_DIR:-build/condchain_tb}/$check
 bench=$build/obj/Vkq_condchain_tb
 
 # Bound checkers
