@@ -408,7 +408,12 @@ Offset         Name          Access  Reset   Description
 A correlator keeps a fresh flag per side, set on every delivery of that bit,
 valid or invalid. When both sides are fresh and neither is pending, both flags
 clear, and the joint count of the two values is incremented only if both
-results are valid.
+results are valid. The flags and values are taken after the cycle's
+deliveries, so two results delivered in one cycle count once.
+
+The sums added for a delivery are those of the result that the outcome
+register delivered. When both inputs write one bit in one cycle, that is the
+result written under the bit's current tag, never a stale one.
 
 3.10 Capture (0x4000)
 ---------------------

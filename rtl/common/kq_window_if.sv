@@ -37,4 +37,5 @@ interface kq_window_if;
       output update_mode,
       output in_reset
   );
+  modport monitor(input start, input result_bit, input tag);
 endinterface

@@ -11,6 +11,7 @@ module kq_stats
     input logic rst_n,
 
     kq_outcome_if.channel outcome,
+    kq_window_if.monitor  windows[NumInputs],
     kq_result_if.sink     results[NumInputs],
     kq_reg_if.slave       regs
 );
@@ -35,6 +36,7 @@ module kq_stats
 
   typedef struct packed {
     logic                      valid;
+    logic                      current;
     logic [ResultBitWidth-1:0] result_bit;
     logic                      value;
     logic                      invalid;
@@ -129,8 +131,49 @@ module kq_stats
 
   assign usable = bit_valid & ~bit_invalid;
 
+  // Tags of the bits, as the outcome register holds them. A window start
+  // carries the tag that the register takes in the same cycle. A refused RDO
+  // also moves the register's tag but starts no window, and the copy here
+  // then lags behind. That is harmless, because every result still in flight
+  // for the bit is stale and no current one can meet it before the next start.
+  logic [     NumInputs-1:0] window_start;
+  logic [ResultBitWidth-1:0] window_bit   [    NumInputs];
+  logic [      TagWidth-1:0] window_tag   [    NumInputs];
+  logic [      TagWidth-1:0] bit_tag      [NumResultBits];
+  logic [      TagWidth-1:0] result_owner [    NumInputs];
+
+  for (genvar i = 0; i < NumInputs; i++) begin : g_window
+    assign window_start[i] = windows[i].start;
+    assign window_bit[i]   = windows[i].result_bit;
+    assign window_tag[i]   = windows[i].tag;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int b = 0; b < NumResultBits; b++) begin
+        bit_tag[b] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < NumInputs; i++) begin
+        if (window_start[i]) begin
+          bit_tag[window_bit[i]] <= window_tag[i];
+        end
+      end
+    end
+  end
+
   for (genvar i = 0; i < NumInputs; i++) begin : g_result
+    always_comb begin
+      result_owner[i] = bit_tag[results[i].result_bit];
+      for (int w = 0; w < NumInputs; w++) begin
+        if (window_start[w] && (window_bit[w] == results[i].result_bit)) begin
+          result_owner[i] = window_tag[w];
+        end
+      end
+    end
+
     assign shot_in[i].valid      = results[i].valid;
+    assign shot_in[i].current    = results[i].tag == result_owner[i];
     assign shot_in[i].result_bit = results[i].result_bit;
     assign shot_in[i].value      = results[i].value;
     assign shot_in[i].invalid    = results[i].invalid;
@@ -156,9 +199,9 @@ module kq_stats
     end
   end
 
-  // Tags and the outcome register's choice between results are not visible
-  // here. When both inputs wrote one bit in the same cycle, the result whose
-  // value and invalid flag match the delivery is taken, the lower input first.
+  // Only a result written under the bit's tag can be the one delivered. Two
+  // such results on one bit meet only after a tag wrap, and then the lower
+  // input is taken, as in the outcome register.
   logic  [     NumInputs-1:0] add;
   logic  [ResultBitWidth-1:0] add_bit[NumInputs];
   sums_t                      addend [NumInputs];
@@ -170,7 +213,7 @@ module kq_stats
       shot = shot_delay[i][LDeliver-1];
       add_bit[i] = shot.result_bit;
       addend[i] = shot.sums;
-      add[i] = shot.valid && !shot.invalid && delivered[shot.result_bit] &&
+      add[i] = shot.valid && shot.current && !shot.invalid && delivered[shot.result_bit] &&
           usable[shot.result_bit] && (bit_value[shot.result_bit] == shot.value);
       for (int lower = 0; lower < i; lower++) begin
         if (add[lower] && (add_bit[lower] == shot.result_bit)) begin
@@ -585,16 +628,11 @@ module kq_stats
     end
   end
 
-  // The defaults belong to the channels and the tags to the outcome register.
-  // Window matching is done by the crossbar and WSTRB errors by the host port.
+  // The defaults belong to the channels. Window matching is done by the
+  // crossbar and WSTRB errors by the host port.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NumInputs-1:0] result_tag_parity;
-  logic                 unused_signals;
-
-  for (genvar i = 0; i < NumInputs; i++) begin : g_tag
-    assign result_tag_parity[i] = ^results[i].tag;
-  end
-  assign unused_signals = ^{outcome.default_value, result_tag_parity, regs.addr, regs.wstrb};
+  logic unused_signals;
+  assign unused_signals = ^{outcome.default_value, regs.addr, regs.wstrb};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================

@@ -356,6 +356,7 @@ module kq_top
       .clk    (clk),
       .rst_n  (rst_n),
       .outcome(outcome_bus),
+      .windows(window_bus),
       .results(result_bus),
       .regs   (reg_bus[RegStats])
   );

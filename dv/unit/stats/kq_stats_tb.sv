@@ -9,7 +9,7 @@ module kq_stats_tb;
 
   localparam int NumWidths = 2;
   localparam int RecordBytes = 72;
-  localparam int RecordPad = 35;
+  localparam int RecordPad = 15;
   localparam int MaxReports = 10;
 
   typedef struct packed {
@@ -23,6 +23,12 @@ module kq_stats_tb;
   } result_t;
 
   typedef struct packed {
+    logic                      start;
+    logic [ResultBitWidth-1:0] result_bit;
+    logic [TagWidth-1:0]       tag;
+  } window_t;
+
+  typedef struct packed {
     logic                     rst_n;
     logic [NumResultBits-1:0] view_valid;
     logic [NumResultBits-1:0] view_value;
@@ -31,6 +37,7 @@ module kq_stats_tb;
     logic [NumResultBits-1:0] view_delivered;
     logic [NumResultBits-1:0] view_default;
     result_t [NumInputs-1:0]  results;
+    window_t [NumInputs-1:0]  windows;
     logic                     req_valid;
     logic                     req_write;
     logic [RegAddrWidth-1:0]  req_addr;
@@ -72,6 +79,9 @@ module kq_stats_tb;
   logic      [ NumResultBits-1:0]                     view_default;
   logic      [ NumResultBits-1:0]                     view_delivered;
 
+  logic      [     NumInputs-1:0]                     window_start;
+  logic      [     NumInputs-1:0][ResultBitWidth-1:0] window_bit;
+  logic      [     NumInputs-1:0][      TagWidth-1:0] window_tag;
   logic      [     NumInputs-1:0]                     result_valid;
   logic      [     NumInputs-1:0][ResultBitWidth-1:0] result_bit;
   logic      [     NumInputs-1:0]                     result_value;
@@ -102,6 +112,9 @@ module kq_stats_tb;
         .view_pending  (view_pending),
         .view_default  (view_default),
         .view_delivered(view_delivered),
+        .window_start  (window_start),
+        .window_bit    (window_bit),
+        .window_tag    (window_tag),
         .result_valid  (result_valid),
         .result_bit    (result_bit),
         .result_value  (result_value),
@@ -134,6 +147,9 @@ module kq_stats_tb;
     view_delivered = stimulus.view_delivered;
     view_default   = stimulus.view_default;
     for (int i = 0; i < NumInputs; i++) begin
+      window_start[i]   = stimulus.windows[i].start;
+      window_bit[i]     = stimulus.windows[i].result_bit;
+      window_tag[i]     = stimulus.windows[i].tag;
       result_valid[i]   = stimulus.results[i].valid;
       result_bit[i]     = stimulus.results[i].result_bit;
       result_value[i]   = stimulus.results[i].value;

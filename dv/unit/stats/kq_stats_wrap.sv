@@ -29,6 +29,11 @@ module kq_stats_wrap
     input logic [NumResultBits-1:0] view_default,
     input logic [NumResultBits-1:0] view_delivered,
 
+    // window starts
+    input logic [NumInputs-1:0]                     window_start,
+    input logic [NumInputs-1:0][ResultBitWidth-1:0] window_bit,
+    input logic [NumInputs-1:0][      TagWidth-1:0] window_tag,
+
     // results
     input logic [NumInputs-1:0]                     result_valid,
     input logic [NumInputs-1:0][ResultBitWidth-1:0] result_bit,
@@ -41,6 +46,7 @@ module kq_stats_wrap
 
   kq_reg_if regs ();
   kq_outcome_if outcome ();
+  kq_window_if windows[NumInputs] ();
   kq_result_if results[NumInputs] ();
 
   assign regs.valid            = reg_valid;
@@ -61,6 +67,9 @@ module kq_stats_wrap
   assign outcome.delivered     = view_delivered;
 
   for (genvar i = 0; i < NumInputs; i++) begin : g_input
+    assign windows[i].start      = window_start[i];
+    assign windows[i].result_bit = window_bit[i];
+    assign windows[i].tag        = window_tag[i];
     assign results[i].valid      = result_valid[i];
     assign results[i].result_bit = result_bit[i];
     assign results[i].value      = result_value[i];
@@ -76,6 +85,7 @@ module kq_stats_wrap
       .clk    (clk),
       .rst_n  (rst_n),
       .outcome(outcome),
+      .windows(windows),
       .results(results),
       .regs   (regs)
   );

@@ -6,7 +6,7 @@
 set -uo pipefail
 
 here=dv/unit/stats
-build=build/unit/stats
+build=${BUILD_DIR:-build/unit/stats}
 narrow_width=8
 
 # Build

@@ -17,7 +17,7 @@ from stats_model import SNAPSHOT, TAG_MOD, UNMAPPED, pair_word
 
 RESET_CYCLES   = 3
 RECORD_BYTES   = 72
-RECORD_PAD     = 35
+RECORD_PAD     = 15
 RANDOM_CYCLES  = 20000
 BURST_CYCLES   = 400000
 HOST_SPACING   = 4
@@ -51,6 +51,12 @@ class Plan:
     def read_joints(self, cycle, correlator):
         for k in range(model.NUM_JOINTS):
             self.request(cycle + HOST_SPACING * k, 0, JOINT + 16 * correlator + 4 * k)
+
+    def read_snapshot(self, cycle, bit):
+        """SELECT in the cycle given, then the snapshot words, HOST_SPACING apart."""
+        self.request(cycle, 1, SELECT, bit)
+        for index, offset in enumerate(SNAPSHOT, start=1):
+            self.request(cycle + HOST_SPACING * index, 0, offset)
 
 
 def random_sum(rng, extreme):
@@ -181,6 +187,79 @@ def order_plan():
     return plan, expected
 
 
+def snapshot_words(shots, ones, invalids, sum_i, sum_q):
+    words = [shots, ones, invalids]
+    for total in (sum_i, sum_q):
+        total &= model.MASK64
+        words += [total & model.MASK32, total >> 32]
+    return words
+
+
+def stale_plan():
+    """Two valid results of one value on one bit in one cycle, one of them stale.
+
+    The older RDO's result is stale because a later RDO took the bit. Only the
+    later one's sums may be added. The stale result sits on the lower input for
+    bit 4 and on the upper input for bit 9.
+    """
+    plan = Plan(300)
+    stale_sums = (1 << 40, -(1 << 39))
+    current_sums = (123456, -654321)
+    plan.start(30, 4, input_index=0, delay=30, value=1, sums=stale_sums)
+    plan.start(40, 4, input_index=1, delay=20, value=1, sums=current_sums)
+    plan.start(100, 9, input_index=1, delay=30, value=0, sums=stale_sums)
+    plan.start(110, 9, input_index=0, delay=20, value=0, sums=current_sums)
+    plan.read_snapshot(180, 4)
+    plan.read_snapshot(220, 9)
+    expected = {
+        180 + HOST_SPACING: snapshot_words(1, 1, 0, *current_sums),
+        220 + HOST_SPACING: snapshot_words(1, 0, 0, *current_sums),
+    }
+    return plan, expected
+
+
+def pair_plan():
+    """The fresh-flag rule with two inputs, simultaneous and staggered.
+
+    Correlator 0 pairs bits 2 and 6, correlator 1 bits 6 and 2.
+    Shot 1: both delivered in one cycle as (1, 0), counted once.
+    Shot 2: a delivered, b 17 cycles later, (0, 1), counted on b.
+    Shot 3: a delivered twice, then b, (1, 1) with the second a, counted once.
+    Shot 4: b delivered, then taken again, and a delivered while b is
+    pending, so the count waits for the new b, (0, 0).
+    Shot 5: a invalid and b valid in one cycle, both flags clear without a
+    count, and a later b alone does not count.
+    """
+    plan = Plan(600)
+    a, b = 2, 6
+    sums = (5, -5)
+    plan.request(4, 1, PAIR + 0, pair_word(a, b))
+    plan.request(8, 1, PAIR + 4, pair_word(b, a))
+
+    plan.start(30, a, input_index=0, delay=10, value=1, sums=sums)
+    plan.start(30, b, input_index=1, delay=10, value=0, sums=sums)
+
+    plan.start(70, a, input_index=0, delay=3, value=0, sums=sums)
+    plan.start(70, b, input_index=1, delay=20, value=1, sums=sums)
+
+    plan.start(120, a, input_index=0, delay=2, value=0, sums=sums)
+    plan.start(130, a, input_index=0, delay=2, value=1, sums=sums)
+    plan.start(140, b, input_index=1, delay=2, value=1, sums=sums)
+
+    plan.start(180, b, input_index=1, delay=1, value=1, sums=sums)
+    plan.start(190, b, input_index=1, delay=30, value=0, sums=sums)
+    plan.start(195, a, input_index=0, delay=2, value=0, sums=sums)
+
+    plan.start(250, a, input_index=0, delay=10, value=0, invalid=1, sums=sums)
+    plan.start(250, b, input_index=1, delay=10, value=1, sums=sums)
+    plan.start(280, b, input_index=1, delay=5, value=1, sums=sums)
+
+    plan.read_joints(400, 0)
+    plan.read_joints(420, 1)
+    expected = {400: [1, 1, 1, 1], 420: [1, 1, 1, 1]}
+    return plan, expected
+
+
 def burst_plan(rng, cycles):
     """Bit 0 delivered nearly every cycle from alternating inputs.
 
@@ -241,8 +320,11 @@ class Run:
         self.outcome = model.Outcome(drop_late)
         self.stats = [model.Stats(width) for width in widths]
         self.schedule = {}
-        self.split = 0
         self.reads = {}
+        self.windows_next = [None] * NUM_INPUTS
+        self.windows_now = [None] * NUM_INPUTS
+        self.window_tag = [0] * NUM_BITS
+        self.same_bit_pairs = 0
 
     def place(self, cycle, input_index, result):
         while True:
@@ -254,18 +336,28 @@ class Run:
             cycle += 1
 
     def announce(self, t):
-        """Ownership for cycle t + 1, with the results of accepted RDOs placed."""
+        """Ownership for cycle t + 1, with the results of accepted RDOs placed.
+
+        An input starts one window per cycle, so a second RDO for the same
+        input in one cycle is refused, as the arbiter would.
+        """
         own_next = refuse_next = 0
+        self.windows_now = self.windows_next
+        self.windows_next = [None] * NUM_INPUTS
+        for window in self.windows_now:
+            if window is not None:
+                self.window_tag[window[0]] = window[1]
         for bit, refused, input_index, delay, value, invalid, sums in self.plan.starts.get(
                 t + 1, []):
             mask = 1 << bit
             if own_next & mask:
                 continue
             own_next |= mask
-            if refused:
+            if refused or self.windows_next[input_index] is not None:
                 refuse_next |= mask
                 continue
             tag = (self.outcome.tag[bit] + 1) % TAG_MOD
+            self.windows_next[input_index] = (bit, tag)
             self.place(t + 1 + delay, input_index,
                        {"bit": bit, "value": value, "invalid": invalid, "tag": tag,
                         "sums": sums})
@@ -276,17 +368,23 @@ class Run:
         for orphan in self.plan.orphans.get(t, []):
             free = [i for i in range(NUM_INPUTS) if i not in slot]
             if free:
-                slot[self.rng.choice(free)] = dict(orphan)
+                slot[self.rng.choice(free)] = self.physical(dict(orphan))
         found = [slot.get(i) for i in range(NUM_INPUTS)]
-
-        # Tags are not visible to the statistics, so two valid results on one
-        # bit in one cycle are told apart by their values.
         first, second = found
-        if (first and second and first["bit"] == second["bit"] and not first["invalid"]
-                and not second["invalid"] and first["value"] == second["value"]):
-            first["value"] ^= 1
-            self.split += 1
+        if first and second and first["bit"] == second["bit"]:
+            self.same_bit_pairs += 1
         return found
+
+    def physical(self, orphan):
+        """An orphan never holds a tag that no window started under.
+
+        After a refused RDO the register's tag has no window, so no result
+        can carry it until the tags wrap.
+        """
+        b = orphan["bit"]
+        if orphan["tag"] == self.outcome.tag[b] != self.window_tag[b]:
+            orphan["tag"] = (orphan["tag"] + 1) % TAG_MOD
+        return orphan
 
     def records(self):
         rng = self.rng
@@ -310,6 +408,11 @@ class Run:
                     fields += [(1, 1), (result["bit"], 5), (result["value"], 1),
                                (result["invalid"], 1), (result["tag"], 4),
                                (result["sums"][0], 48), (result["sums"][1], 48)]
+            for window in reversed(self.windows_now):
+                if window is None:
+                    fields += [(0, 1), (rng.getrandbits(9), 9)]
+                else:
+                    fields += [(1, 1), (window[0], 5), (window[1], 4)]
             if request is None:
                 fields += [(0, 1), (rng.getrandbits(49), 49)]
             else:
@@ -348,18 +451,19 @@ def run_bench(bench, path, data):
 
 
 def directed(name, make, bench, work, widths):
+    """Run a directed plan. Each expected list holds reads HOST_SPACING apart."""
     plan, expected = make()
     run = Run(plan, widths, random.Random(0))
     data = run.records()
     problems = []
-    for cycle, counts in expected.items():
-        seen = [run.reads.get(cycle + HOST_SPACING * k) for k in range(model.NUM_JOINTS)]
-        if seen != counts:
-            problems.append(f"  model reads {seen} at cycle {cycle}, written {counts}")
+    for cycle, words in expected.items():
+        seen = [run.reads.get(cycle + HOST_SPACING * k) for k in range(len(words))]
+        if seen != words:
+            problems.append(f"  model reads {seen} at cycle {cycle}, written {words}")
     ok, report = run_bench(bench, f"{work}/{name}.bin", data)
     ok = ok and not problems
-    detail = ", ".join(f"cycle {cycle} {counts}" for cycle, counts in expected.items())
-    return ok, [f"{'PASS' if ok else 'FAIL'} {name}: joint counts {detail}"] + problems + report
+    detail = ", ".join(f"cycle {cycle} {words}" for cycle, words in expected.items())
+    return ok, [f"{'PASS' if ok else 'FAIL'} {name}: reads {detail}"] + problems + report
 
 
 def burst(seed, bench, work, widths):
@@ -379,7 +483,7 @@ def random_seed(seed, bench, work, widths):
     run = Run(random_plan(rng, RANDOM_CYCLES, seed % 3 == 0), widths, rng)
     data = run.records()
     ok, report = run_bench(bench, f"{work}/seed_{seed}.bin", data)
-    summary = f"{RANDOM_CYCLES} cycles, {run.split} same-bit result pairs split by value"
+    summary = f"{RANDOM_CYCLES} cycles, {run.same_bit_pairs} cycles with two results on one bit"
     return ok, [f"{'PASS' if ok else 'FAIL'} seed {seed}: {summary}"] + report
 
 
@@ -399,7 +503,10 @@ def main():
     with ProcessPoolExecutor(max_workers=jobs) as pool:
         futures = [pool.submit(burst, 1000, args.bench, args.work, widths),
                    pool.submit(directed, "fresh_pair", fresh_plan, args.bench, args.work, widths),
-                   pool.submit(directed, "pair_order", order_plan, args.bench, args.work, widths)]
+                   pool.submit(directed, "pair_order", order_plan, args.bench, args.work, widths),
+                   pool.submit(directed, "pair_fresh_rule", pair_plan, args.bench, args.work, widths),
+                   pool.submit(directed, "stale_same_value", stale_plan, args.bench, args.work,
+                               widths)]
         futures += [pool.submit(random_seed, seed, args.bench, args.work, widths)
                     for seed in args.seeds]
         passed = failed = 0
