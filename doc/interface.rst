@@ -405,15 +405,33 @@ Offset         Name          Access  Reset   Description
 0x80 + 16 c    JOINT_c_ab    WC      0       count of (a, b) = (0, 0), then (0, 1), (1, 0), (1, 1) at +4, +8, +12
 =============  ============  ======  ======  ======================================================
 
+A delivery is counted in the cycle *D* in which the outcome register shows it
+(specification section 8.3, stage 10). The sums added for a delivery are those
+of the result that the outcome register delivered. When both inputs write one
+bit in one cycle, that is the result written under the bit's current tag,
+never a stale one. A charge-sensing shot carries zero sums.
+
 A correlator keeps a fresh flag per side, set on every delivery of that bit,
 valid or invalid. When both sides are fresh and neither is pending, both flags
 clear, and the joint count of the two values is incremented only if both
-results are valid. The flags and values are taken after the cycle's
-deliveries, so two results delivered in one cycle count once.
+results are valid. The flags, values and pending flags are taken after the
+deliveries of the cycle, so two results delivered in one cycle count once. A
+pair with a equal to b counts every valid delivery of its bit as (v, v). A
+disabled correlator holds both flags clear and counts nothing.
 
-The sums added for a delivery are those of the result that the outcome
-register delivered. When both inputs write one bit in one cycle, that is the
-result written under the bit's current tag, never a stale one.
+A request accepted in cycle *C* reaches the statistics in cycle *C* + 1. The
+rules for a request and a delivery that meet are listed below.
+
+=====================================  ================================================================
+Request reaching the unit in cycle X   Effect on the deliveries of cycle X
+=====================================  ================================================================
+read of a counter or joint count       returns the value without them
+SELECT write                           the snapshot includes them
+CLEAR write                            counters, sums and joint counts are cleared first and they
+                                       count, and the fresh flags set before X are dropped
+PAIR write                             the correlator counts them with its old setting, then starts
+                                       from cycle X + 1 with the new setting and both flags clear
+=====================================  ================================================================
 
 3.10 Capture (0x4000)
 ---------------------

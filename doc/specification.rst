@@ -524,10 +524,21 @@ produces I = Q = 0 at this point in both modes.
 The conditioning chain holds the quadrature-correction matrix with offsets,
 the 16-tap predistortion FIR and the two-pole bias-tee IIR, then the output
 saturation and the skew delay. Every coefficient can be written at any time.
-A write applies to the samples that reach the stage using the coefficient from
-cycle *C* + L_REG on, so a change between pulses is exact and a change during a
-pulse takes effect at a fixed point of the pipeline. The reset values make
-every stage an identity. In RF mode the IIR states are held at zero.
+The reset values make every stage an identity. In RF mode the IIR states are
+held at zero.
+
+A coefficient write takes effect in cycle *E* = *C* + L_REG. The samples of
+start cycle *S* use the new value when *E* <= *S* + *n*, with *n* listed below,
+and the old value otherwise. A change between pulses is therefore exact, and
+a change during a pulse takes effect at a fixed sample of the pulse.
+
+=========================  =====
+Coefficients               *n*
+=========================  =====
+matrix and offsets         10
+FIR taps                   12
+IIR decays and gains       15
+=========================  =====
 
 The quadrature-correction stage takes the I and Q samples of section 6.4.
 With the signed Q2.14 coefficients ``m11``, ``m12``, ``m21``, ``m22`` and the
