@@ -308,18 +308,19 @@ Offset   Name        Access  Reset         Description
 =======  ==========  ======  ============  ====================================================
 
 The feedback rules and the conditioning coefficients follow in the same
-window. They can be written at any time and are listed below. Coefficients
-are signed, and two 16-bit values share a register with the first in bits
-15:0.
+window. They can be written at any time and are listed below. The matrix,
+offset and FIR values are signed, and two 16-bit values share a register with
+the first in bits 15:0. The IIR decays are unsigned with the scale 2^-26 and
+the IIR gains signed with the scale 2^-32 (specification section 6.5.1).
 
 =============  ==========  ======  ============  ====================================================
 Offset         Name        Access  Reset         Description
 =============  ==========  ======  ============  ====================================================
 0x40 + 4 f     RULE_f      RW      0             0 enable, 1 polarity, 6:2 bit, 31:16 phase step
-0x50 + 4 p     IIR_A1_p    RW      0             17:0 coefficient A_1[p], Q1.17
-0x60 + 4 m     IIR_B1_m    RW      0             17:0 coefficient B_1[m], Q1.17
-0x70 + 4 p     IIR_A2_p    RW      0             17:0 coefficient A_2[p], Q1.17
-0x80 + 4 m     IIR_B2_m    RW      0             17:0 coefficient B_2[m], Q1.17
+0x50 + 4 p     IIR_D1_p    RW      0             21:0 decay D_1[p]
+0x60 + 4 m     IIR_B1_m    RW      0             29:0 gain B_1[m]
+0x70 + 4 p     IIR_D2_p    RW      0             21:0 decay D_2[p]
+0x80 + 4 m     IIR_B2_m    RW      0             29:0 gain B_2[m]
 0x90           QMC_I       RW      0x00004000    m11, m12, Q2.14
 0x94           QMC_Q       RW      0x40000000    m21, m22, Q2.14
 0x98           OFFSET      RW      0             oI, oQ
@@ -412,10 +413,33 @@ Offset         Name          Access  Reset   Description
 0x80 + 16 c    JOINT_c_ab    WC      0       count of (a, b) = (0, 0), then (0, 1), (1, 0), (1, 1) at +4, +8, +12
 =============  ============  ======  ======  ======================================================
 
+A delivery is counted in the cycle *D* in which the outcome register shows it
+(specification section 8.3, stage 10). The sums added for a delivery are those
+of the result that the outcome register delivered. When both inputs write one
+bit in one cycle, that is the result written under the bit's current tag,
+never a stale one. A charge-sensing shot carries zero sums.
+
 A correlator keeps a fresh flag per side, set on every delivery of that bit,
 valid or invalid. When both sides are fresh and neither is pending, both flags
 clear, and the joint count of the two values is incremented only if both
-results are valid.
+results are valid. The flags, values and pending flags are taken after the
+deliveries of the cycle, so two results delivered in one cycle count once. A
+pair with a equal to b counts every valid delivery of its bit as (v, v). A
+disabled correlator holds both flags clear and counts nothing.
+
+A request accepted in cycle *C* reaches the statistics in cycle *C* + 1. The
+rules for a request and a delivery that meet are listed below.
+
+=====================================  ================================================================
+Request reaching the unit in cycle X   Effect on the deliveries of cycle X
+=====================================  ================================================================
+read of a counter or joint count       returns the value without them
+SELECT write                           the snapshot includes them
+CLEAR write                            counters, sums and joint counts are cleared first and they
+                                       count, and the fresh flags set before X are dropped
+PAIR write                             the correlator counts them with its old setting, then starts
+                                       from cycle X + 1 with the new setting and both flags clear
+=====================================  ================================================================
 
 3.10 Capture (0x4000)
 ---------------------

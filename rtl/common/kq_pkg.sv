@@ -384,9 +384,9 @@ package kq_pkg;
   // One rule word per frame. The IIR words run A_1, B_1, A_2, B_2, and each
   // FIR word holds two taps.
   localparam logic [7:0] RegChRule = 8'h40;
-  localparam logic [7:0] RegChIirA1 = 8'h50;
+  localparam logic [7:0] RegChIirD1 = 8'h50;
   localparam logic [7:0] RegChIirB1 = 8'h60;
-  localparam logic [7:0] RegChIirA2 = 8'h70;
+  localparam logic [7:0] RegChIirD2 = 8'h70;
   localparam logic [7:0] RegChIirB2 = 8'h80;
   localparam logic [7:0] RegChQmcI = 8'h90;
   localparam logic [7:0] RegChQmcQ = 8'h94;
@@ -445,8 +445,12 @@ package kq_pkg;
   localparam int ChRuleBitWidth = ResultBitWidth;
   localparam int ChRuleStepLsb = 16;
   localparam int ChRuleStepWidth = 16;
-  localparam int ChIirCoefLsb = 0;
-  localparam int ChIirCoefWidth = 18;
+  localparam int ChIirDecayLsb = 0;
+  localparam int ChIirDecayWidth = 22;
+  localparam int ChIirDecayFracBits = 26;
+  localparam int ChIirGainLsb = 0;
+  localparam int ChIirGainWidth = 30;
+  localparam int ChIirGainFracBits = 32;
   localparam int ChCoefFirstLsb = 0;
   localparam int ChCoefFirstWidth = 16;
   localparam int ChCoefSecondLsb = 16;
