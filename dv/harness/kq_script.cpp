@@ -137,6 +137,13 @@ class Runner {
   void do_shot(const Line& line);
   void do_state(const Line& line);
   void do_settle(const Line& line);
+  void do_coef(const Line& line);
+  void do_stats(const Line& line);
+  void do_joint(const Line& line);
+  void do_capture(const Line& line);
+  std::vector<int64_t> list(const Line& line, const std::string& name);
+  uint32_t checked_read(uint32_t address, const std::string& what, const Line& line,
+                        const std::string& name);
   void check_resp(const std::string& what, unsigned seen, const Line& line);
 
   struct Deadline {
@@ -788,6 +795,179 @@ void Runner::do_settle(const Line& line) {
   bench_->run(static_cast<uint64_t>(key(line, "cycles", 10)));
 }
 
+// =============================================================================
+// Conditioning, statistics and capture
+// =============================================================================
+
+std::vector<int64_t> Runner::list(const Line& line, const std::string& name) {
+  std::vector<int64_t> items;
+  if (!has(line, name)) return items;
+  std::stringstream stream(line.keys.at(name));
+  std::string item;
+  while (std::getline(stream, item, ',')) items.push_back(value(item));
+  return items;
+}
+
+// Coefficient words of one channel, each list written as far as it goes
+// and the rest of its registers cleared
+void Runner::do_coef(const Line& line) {
+  allow(line, {"ch", "qmc", "offset", "fir_i", "fir_q", "iir_a1", "iir_b1", "iir_a2", "iir_b2"});
+  const uint32_t base = RegChannelBase + RegChannelSpan * static_cast<uint32_t>(key(line, "ch", 0));
+  auto pack = [](int64_t low, int64_t high) {
+    return static_cast<uint32_t>(low & 0xffff) | static_cast<uint32_t>(high & 0xffff) << 16;
+  };
+  auto write = [&](uint32_t offset, uint32_t data) {
+    LiteHandle op = bench_->lite.write(base + offset, data);
+    wait_for(op);
+    if (!op->dropped && !bench_->stopped() && op->resp != RespOkay) {
+      error("coefficient write at " + hex(base + offset) + " answered " + std::to_string(op->resp));
+    }
+  };
+  auto pairs = [&](const std::string& name, uint32_t offset, size_t count) {
+    if (!has(line, name)) return;
+    std::vector<int64_t> items = list(line, name);
+    if (items.size() > count) {
+      error(name + " takes at most " + std::to_string(count) + " values");
+      return;
+    }
+    items.resize(count, 0);
+    for (size_t index = 0; index < count; index += 2) {
+      write(offset + 2 * static_cast<uint32_t>(index), pack(items[index], items[index + 1]));
+    }
+  };
+  auto words = [&](const std::string& name, uint32_t offset) {
+    if (!has(line, name)) return;
+    std::vector<int64_t> items = list(line, name);
+    if (items.size() > 4) {
+      error(name + " takes at most 4 values");
+      return;
+    }
+    items.resize(4, 0);
+    for (size_t index = 0; index < 4; ++index) {
+      write(offset + 4 * static_cast<uint32_t>(index), static_cast<uint32_t>(items[index] & 0x3ffff));
+    }
+  };
+  if (has(line, "qmc") && list(line, "qmc").size() != 4) {
+    error("qmc takes m11,m12,m21,m22");
+    return;
+  }
+  pairs("qmc", RegChQmcI, 4);
+  pairs("offset", RegChOffset, 2);
+  pairs("fir_i", RegChFirI, FirTaps);
+  pairs("fir_q", RegChFirQ, FirTaps);
+  words("iir_a1", RegChIirA1);
+  words("iir_b1", RegChIirB1);
+  words("iir_a2", RegChIirA2);
+  words("iir_b2", RegChIirB2);
+}
+
+uint32_t Runner::checked_read(uint32_t address, const std::string& what, const Line& line,
+                              const std::string& name) {
+  LiteHandle op = bench_->lite.read(address);
+  wait_for(op);
+  if (op->dropped || bench_->stopped()) return 0;
+  if (has(line, name) && op->rdata != static_cast<uint32_t>(key(line, name, 0))) {
+    error(what + " reads " + std::to_string(static_cast<int32_t>(op->rdata)) + ", test expects " +
+          std::to_string(key(line, name, 0)));
+  }
+  return op->rdata;
+}
+
+// Takes a snapshot of one bit and reads every word of it. The model checks
+// each read, and the keys check the values the test was written for.
+void Runner::do_stats(const Line& line) {
+  allow(line, {"bit", "shots", "ones", "invalids", "sum_i", "sum_q"});
+  const uint32_t base = RegStatsBase;
+  LiteHandle select = bench_->lite.write(base + RegStatsSelect, static_cast<uint32_t>(key(line, "bit", 0)));
+  wait_for(select);
+  checked_read(base + RegStatsShots, "SHOTS", line, "shots");
+  checked_read(base + RegStatsOnes, "ONES", line, "ones");
+  checked_read(base + RegStatsInvalids, "INVALIDS", line, "invalids");
+  for (const auto& [name, low_offset] : {std::pair<std::string, uint32_t>{"sum_i", RegStatsSumILo},
+                                         std::pair<std::string, uint32_t>{"sum_q", RegStatsSumQLo}}) {
+    const uint32_t low = checked_read(base + low_offset, name, Line(), name);
+    const uint32_t high = checked_read(base + low_offset + 4, name, Line(), name);
+    const int64_t total = static_cast<int64_t>(uint64_t{high} << 32 | low);
+    if (has(line, name) && total != key(line, name, 0)) {
+      error("SUM " + name + " reads " + std::to_string(total) + ", test expects " +
+            std::to_string(key(line, name, 0)));
+    }
+  }
+}
+
+void Runner::do_joint(const Line& line) {
+  allow(line, {"c", "counts"});
+  const uint32_t base = RegStatsBase + RegStatsJoint + 16 * static_cast<uint32_t>(key(line, "c", 0));
+  const std::vector<int64_t> counts = list(line, "counts");
+  if (has(line, "counts") && counts.size() != 4) {
+    error("counts takes four values, for (0,0), (0,1), (1,0) and (1,1)");
+    return;
+  }
+  for (uint32_t index = 0; index < 4; ++index) {
+    LiteHandle op = bench_->lite.read(base + 4 * index);
+    wait_for(op);
+    if (op->dropped || bench_->stopped()) return;
+    if (!counts.empty() && op->rdata != static_cast<uint32_t>(counts[index])) {
+      error("joint count " + std::to_string(index) + " of correlator " +
+            std::to_string(key(line, "c", 0)) + " reads " + std::to_string(op->rdata) +
+            ", test expects " + std::to_string(counts[index]));
+    }
+  }
+}
+
+// DAC samples of the channels in a mask over the next cycles, as an .npy
+// array of int16 with shape (samples, channels, 2)
+void Runner::do_capture(const Line& line) {
+  allow(line, {"ch", "cycles", "file"});
+  const unsigned mask = static_cast<unsigned>(key(line, "ch", 1)) & 0xff;
+  const uint64_t cycles = static_cast<uint64_t>(key(line, "cycles", 1));
+  const std::string path = has(line, "file") ? line.keys.at("file") : "";
+  if (path.empty() || mask == 0) {
+    error("capture takes ch= and file=");
+    return;
+  }
+  std::vector<int> channels;
+  for (int channel = 0; channel < NumChannels; ++channel) {
+    if ((mask >> channel) & 1) channels.push_back(channel);
+  }
+  std::vector<int16_t> data;
+  data.reserve(static_cast<size_t>(cycles) * Lanes * channels.size() * 2);
+  const uint64_t first = bench_->cycle();
+  for (uint64_t cycle = first; cycle < first + cycles && !bench_->stopped(); ++cycle) {
+    bench_->step();
+    for (int lane = 0; lane < Lanes; ++lane) {
+      for (int channel : channels) {
+        int16_t i = 0;
+        int16_t q = 0;
+        if (!bench_->dut_sample(channel, 4 * cycle + static_cast<uint64_t>(lane), &i, &q)) {
+          error("DAC sample no longer held");
+          return;
+        }
+        data.push_back(i);
+        data.push_back(q);
+      }
+    }
+  }
+  if (bench_->stopped()) return;
+
+  std::string header = "{'descr': '<i2', 'fortran_order': False, 'shape': (" +
+                       std::to_string(cycles * Lanes) + ", " + std::to_string(channels.size()) +
+                       ", 2), }";
+  header.append((64 - (10 + header.size() + 1) % 64) % 64, ' ');
+  header.push_back('\n');
+  std::ofstream file(path, std::ios::binary);
+  const char magic[] = {'\x93', 'N', 'U', 'M', 'P', 'Y', 1, 0};
+  file.write(magic, sizeof magic);
+  const char length[] = {static_cast<char>(header.size() & 0xff), static_cast<char>(header.size() >> 8)};
+  file.write(length, 2);
+  file.write(header.data(), static_cast<std::streamsize>(header.size()));
+  for (int16_t value : data) {
+    const char bytes[] = {static_cast<char>(value & 0xff), static_cast<char>((value >> 8) & 0xff)};
+    file.write(bytes, 2);
+  }
+  if (!file) error("capture file " + path + " could not be written");
+}
+
 void Runner::command(const Line& line, size_t* index, const std::vector<Line>& lines) {
   const std::string verb = line.words.empty() ? "" : line.words[0];
   const bool nb = verb == "nb";
@@ -885,6 +1065,16 @@ void Runner::command(const Line& line, size_t* index, const std::vector<Line>& l
     do_armrace(line);
   } else if (verb == "settle") {
     do_settle(line);
+  } else if (verb == "coef") {
+    do_coef(line);
+  } else if (verb == "stats") {
+    do_stats(line);
+  } else if (verb == "joint") {
+    do_joint(line);
+  } else if (verb == "capture") {
+    do_capture(line);
+  } else if (verb == "timing") {
+    printf("coefficient timing: %s\n", bench_->model.chain_timing().c_str());
   } else if (verb == "print") {
     printf("%s\n", line.text.c_str());
   } else {

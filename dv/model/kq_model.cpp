@@ -14,6 +14,7 @@ namespace kq {
 namespace {
 
 constexpr size_t HistorySamples = 4096;
+constexpr uint64_t ChainDepth = 17;
 
 }  // namespace
 
@@ -118,6 +119,8 @@ void Model::reset_state() {
   }
   for (uint32_t& add : glitch_add_) add = 0;
   irq_ = false;
+  chain_.reset(cycle_);
+  stats_.reset();
   readout_reset_state();
 }
 
@@ -680,28 +683,65 @@ void Model::compute_samples(int channel) {
   if (!running || !state.on) state.level = 0;
 }
 
+// Stages 10 to 17 run ChainDepth cycles behind the samples, when every
+// coefficient they use is settled. The clip counts come from the first
+// timing reading, so a CLIP read that meets an open reading may be off.
+void Model::condition(int channel) {
+  if (cycle_ < ChainDepth) return;
+  const Channel& state = channels_[channel];
+  const uint64_t sample_cycle = cycle_ - ChainDepth;
+  ChainInput input[Lanes];
+  for (int lane = 0; lane < Lanes; ++lane) {
+    const Sample& sample = state.history[(4 * sample_cycle + lane) % HistorySamples];
+    input[lane] = {sample.i, sample.q, sample.masked};
+  }
+  chain_.process(channel, sample_cycle, input, state.mode);
+  uint32_t clip_i = 0;
+  uint32_t clip_q = 0;
+  chain_.take_clips(channel, &clip_i, &clip_q);
+  clip_i_add_[channel] += clip_i;
+  clip_q_add_[channel] += clip_q;
+}
+
+void Model::output_samples(size_t reading, int channel, int32_t i[Lanes], int32_t q[Lanes]) const {
+  const Channel& state = channels_[channel];
+  for (int lane = 0; lane < Lanes; ++lane) {
+    const int64_t source =
+        4 * (static_cast<int64_t>(cycle_) - LOut) + lane - static_cast<int64_t>(state.skew);
+    i[lane] = 0;
+    q[lane] = 0;
+    if (source >= static_cast<int64_t>(state.history_from)) {
+      chain_.output(reading, channel, static_cast<uint64_t>(source), &i[lane], &q[lane]);
+    }
+  }
+}
+
 void Model::compute_outputs() {
   for (int channel = 0; channel < NumChannels; ++channel) {
-    Channel& state = channels_[channel];
-    for (int lane = 0; lane < Lanes; ++lane) {
-      const int64_t source =
-          4 * (static_cast<int64_t>(cycle_) - LOut) + lane - static_cast<int64_t>(state.skew);
-      // The matrix, FIR and IIR are not built, so the samples reach the final
-      // saturation within 16 bits and the clip counters cannot count.
-      int32_t i = 0;
-      int32_t q = 0;
-      if (source >= static_cast<int64_t>(state.history_from)) {
-        const Sample& sample = state.history[static_cast<uint64_t>(source) % HistorySamples];
-        if (!sample.masked) {
-          i = sat16(sample.i);
-          q = sat16(sample.q);
-          if (i != sample.i) ++clip_i_add_[channel];
-          if (q != sample.q) ++clip_q_add_[channel];
-        }
+    condition(channel);
+    output_samples(0, channel, dac_i_[channel], dac_q_[channel]);
+  }
+  for (const std::string& problem : chain_.take_errors()) errors_.push_back(problem);
+}
+
+void Model::match_outputs(const int16_t dut_i[NumChannels][Lanes],
+                          const int16_t dut_q[NumChannels][Lanes]) {
+  const size_t count = chain_.readings();
+  if (count < 2) return;
+  std::vector<bool> matching(count, true);
+  for (size_t reading = 0; reading < count; ++reading) {
+    for (int channel = 0; channel < NumChannels; ++channel) {
+      int32_t i[Lanes];
+      int32_t q[Lanes];
+      output_samples(reading, channel, i, q);
+      for (int lane = 0; lane < Lanes; ++lane) {
+        if (i[lane] != dut_i[channel][lane] || q[lane] != dut_q[channel][lane]) matching[reading] = false;
       }
-      dac_i_[channel][lane] = i;
-      dac_q_[channel][lane] = q;
     }
+  }
+  chain_.keep(matching);
+  for (int channel = 0; channel < NumChannels; ++channel) {
+    output_samples(0, channel, dac_i_[channel], dac_q_[channel]);
   }
 }
 

@@ -13,6 +13,8 @@
 #include <vector>
 
 #include "kq_isa.h"
+#include "kq_model_cond.h"
+#include "kq_model_stats.h"
 
 namespace kq {
 
@@ -106,6 +108,11 @@ class Model {
   // Outputs of the current cycle
   int32_t dac_i(int channel, int lane) const { return dac_i_[channel][lane]; }
   int32_t dac_q(int channel, int lane) const { return dac_q_[channel][lane]; }
+
+  // Settles the open readings of the conditioning timing against the DUT's
+  // DAC samples of the current cycle.
+  void match_outputs(const int16_t dut_i[NumChannels][Lanes], const int16_t dut_q[NumChannels][Lanes]);
+  std::string chain_timing() const { return chain_.timing(); }
   bool irq() const { return irq_; }
 
   // AXI4-Lite, accepted in the current cycle. A result is ready once decided.
@@ -278,6 +285,9 @@ class Model {
     bool value;
     bool invalid;
     bool unknown;
+    bool sums_known;
+    int64_t sum_i;
+    int64_t sum_q;
   };
 
   struct Trigger {
@@ -371,9 +381,12 @@ class Model {
   void readout_views(uint32_t views[4], uint32_t status[NumInputs]) const;
   bool readout_mapped(uint32_t address) const;
   void post_result(unsigned bit, uint64_t tag, uint64_t write_cycle, bool value, bool invalid,
-                   bool unknown = false);
+                   bool unknown = false, bool sums_known = false, int64_t sum_i = 0,
+                   int64_t sum_q = 0);
   uint32_t unknown_bits() const;
   void compute_outputs();
+  void condition(int channel);
+  void output_samples(size_t reading, int channel, int32_t i[Lanes], int32_t q[Lanes]) const;
   void record_locks();
   uint32_t status_word(int channel) const;
   uint32_t summary_word() const;
@@ -475,6 +488,10 @@ class Model {
   uint32_t log_drops_ = 0;
   unsigned log_sticky_ = 0;
   size_t pending_pops_ = 0;
+
+  // conditioning chain and statistics
+  CondChain chain_;
+  StatsModel stats_;
 
   // outputs
   // STATUS and SUMMARY of the previous cycle

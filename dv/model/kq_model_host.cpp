@@ -14,6 +14,7 @@ namespace {
 constexpr uint64_t DescFieldMask = 0x0000000f7fff3fffull;
 constexpr size_t LockHistory = 16384;
 constexpr size_t LogMatchDepth = 8;
+constexpr uint64_t HistoryCycles = 1000;
 
 // lock history bits of the weight memories, one per input
 constexpr unsigned WeightLockBit = 17;
@@ -70,11 +71,13 @@ bool Model::register_mapped(uint32_t address) const {
       return offset <= RegIrqEnable;
     case RegEnvBase:
       return offset == RegEnvCount;
+    case RegStatsBase:
+      return StatsModel::mapped(offset);
     default:
       break;
   }
   if (address >= RegChannelBase && address < RegChannelBase + NumChannels * RegChannelSpan) {
-    return offset <= RegChPc;
+    return offset <= RegChPc || CondChain::mapped(offset);
   }
   return false;
 }
@@ -130,6 +133,8 @@ void Model::apply_write(const PendingWrite& write) {
     if (offset == RegLogSticky) log_sticky_ &= ~(data & 0xffff);
     if (offset == RegIrqStatus) irq_status_ &= ~(data & 0x3e);
     if (offset == RegIrqEnable) irq_enable_ = data & 0x3f;
+  } else if ((address & 0xff00) == RegStatsBase) {
+    stats_.write(offset, data);
   } else if ((address & 0xff00) == RegEnvBase) {
     bool any_busy = false;
     for (int channel = 0; channel < NumChannels; ++channel) any_busy |= busy(channel);
@@ -210,6 +215,19 @@ void Model::apply_write(const PendingWrite& write) {
         state.clip_q = 0;
         break;
       default:
+        if (CondChain::mapped(offset)) {
+          // Start cycles from first to last with a sample that is not masked
+          auto live = [&](uint64_t first, uint64_t last) {
+            for (uint64_t sample_cycle = first; sample_cycle <= last; ++sample_cycle) {
+              if (sample_cycle + HistoryCycles <= cycle_ || 4 * sample_cycle < state.history_from) {
+                continue;
+              }
+              if (!state.history[(4 * sample_cycle) % state.history.size()].masked) return true;
+            }
+            return false;
+          };
+          chain_.write(channel, offset, data, cycle_, state.mode, live);
+        }
         break;
     }
   }
@@ -310,6 +328,9 @@ uint32_t Model::read_register(uint32_t address, bool log_probe, RegResult* resul
     case RegEnvBase:
       return env_count_;
 
+    case RegStatsBase:
+      return stats_.read(offset, result);
+
     default:
       break;
   }
@@ -346,7 +367,7 @@ uint32_t Model::read_register(uint32_t address, bool log_probe, RegResult* resul
       // PC holds the address of the instruction that started last.
       return state.pc_reg;
     default:
-      return 0;
+      return CondChain::mapped(offset) ? chain_.read(channel, offset) : 0;
   }
 }
 

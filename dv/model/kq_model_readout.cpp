@@ -61,9 +61,9 @@ std::vector<ShotRecord> Model::take_shots() {
 }
 
 void Model::post_result(unsigned bit, uint64_t tag, uint64_t write_cycle, bool value, bool invalid,
-                        bool unknown) {
-  results_in_flight_.push_back(
-      {write_cycle, write_cycle + LDeliver, bit, tag, value && !invalid, invalid, unknown});
+                        bool unknown, bool sums_known, int64_t sum_i, int64_t sum_q) {
+  results_in_flight_.push_back({write_cycle, write_cycle + LDeliver, bit, tag, value && !invalid,
+                                invalid, unknown, sums_known, sum_i, sum_q});
 }
 
 uint32_t Model::unknown_bits() const {
@@ -168,6 +168,7 @@ void Model::readout_issue() {
 // A result is compared with the bit's tag when it is delivered, so an RDO
 // that takes the bit before then, even in the delivery cycle, makes it stale.
 void Model::deliver_results() {
+  stats_.begin();
   for (auto result = results_in_flight_.begin(); result != results_in_flight_.end();) {
     if (result->deliver_cycle != cycle_) {
       ++result;
@@ -184,6 +185,9 @@ void Model::deliver_results() {
       bit.invalid = result->invalid;
       bit.pending = false;
       bit.unknown = result->unknown;
+      stats_.deliver({result->bit, result->value, result->invalid,
+                      result->sums_known && !result->unknown, !result->unknown, result->sum_i,
+                      result->sum_q});
       if (result->unknown) {
         for (int channel = 0; channel < NumChannels; ++channel) {
           for (const uint32_t rule : channels_[channel].rules) {
@@ -210,6 +214,11 @@ void Model::deliver_results() {
     }
     result = results_in_flight_.erase(result);
   }
+
+  uint32_t views[4];
+  uint32_t status[NumInputs];
+  readout_views(views, status);
+  stats_.settle(views[3], views[1], views[2], unknown_bits());
 }
 
 void Model::decide(int channel) {
@@ -330,7 +339,8 @@ void Model::readout_finish(int input) {
   }
   if (invalid) value = false;
 
-  post_result(window.bit, window.tag, cycle_ + LResult - LDeliver, value, invalid, window.unknown);
+  post_result(window.bit, window.tag, cycle_ + LResult - LDeliver, value, invalid, window.unknown,
+              !window.charge, window.sum_i, window.sum_q);
   shots_.push_back({input, window.bit, cycle_, cycle_ + LResult, value, invalid, false,
                     window.sum_i, window.sum_q, decision});
   window.active = false;
