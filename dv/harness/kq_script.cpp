@@ -811,7 +811,7 @@ std::vector<int64_t> Runner::list(const Line& line, const std::string& name) {
 // Coefficient words of one channel, each list written as far as it goes
 // and the rest of its registers cleared
 void Runner::do_coef(const Line& line) {
-  allow(line, {"ch", "qmc", "offset", "fir_i", "fir_q", "iir_a1", "iir_b1", "iir_a2", "iir_b2"});
+  allow(line, {"ch", "qmc", "offset", "fir_i", "fir_q", "iir_d1", "iir_b1", "iir_d2", "iir_b2"});
   const uint32_t base = RegChannelBase + RegChannelSpan * static_cast<uint32_t>(key(line, "ch", 0));
   auto pack = [](int64_t low, int64_t high) {
     return static_cast<uint32_t>(low & 0xffff) | static_cast<uint32_t>(high & 0xffff) << 16;
@@ -835,7 +835,7 @@ void Runner::do_coef(const Line& line) {
       write(offset + 2 * static_cast<uint32_t>(index), pack(items[index], items[index + 1]));
     }
   };
-  auto words = [&](const std::string& name, uint32_t offset) {
+  auto words = [&](const std::string& name, uint32_t offset, uint32_t mask) {
     if (!has(line, name)) return;
     std::vector<int64_t> items = list(line, name);
     if (items.size() > 4) {
@@ -844,7 +844,7 @@ void Runner::do_coef(const Line& line) {
     }
     items.resize(4, 0);
     for (size_t index = 0; index < 4; ++index) {
-      write(offset + 4 * static_cast<uint32_t>(index), static_cast<uint32_t>(items[index] & 0x3ffff));
+      write(offset + 4 * static_cast<uint32_t>(index), static_cast<uint32_t>(items[index]) & mask);
     }
   };
   if (has(line, "qmc") && list(line, "qmc").size() != 4) {
@@ -855,10 +855,10 @@ void Runner::do_coef(const Line& line) {
   pairs("offset", RegChOffset, 2);
   pairs("fir_i", RegChFirI, FirTaps);
   pairs("fir_q", RegChFirQ, FirTaps);
-  words("iir_a1", RegChIirA1);
-  words("iir_b1", RegChIirB1);
-  words("iir_a2", RegChIirA2);
-  words("iir_b2", RegChIirB2);
+  words("iir_d1", RegChIirD1, 0x3fffff);
+  words("iir_b1", RegChIirB1, 0x3fffffff);
+  words("iir_d2", RegChIirD2, 0x3fffff);
+  words("iir_b2", RegChIirB2, 0x3fffffff);
 }
 
 uint32_t Runner::checked_read(uint32_t address, const std::string& what, const Line& line,

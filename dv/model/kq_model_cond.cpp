@@ -18,30 +18,37 @@ constexpr size_t MaxReadings = 256;
 constexpr int Unassigned = 99;
 constexpr uint64_t VersionKeep = 64;
 
-constexpr uint32_t IirMask = 0x3ffff;
+constexpr uint32_t DecayMask = 0x3fffff;
+constexpr uint32_t GainMask = 0x3fffffff;
+constexpr int GainBits = 30;
 constexpr int64_t Sat20 = (int64_t{1} << 19) - 1;
-constexpr int64_t Sat24 = (int64_t{1} << 23) - 1;
+constexpr int64_t Sat56 = (int64_t{1} << 55) - 1;
+constexpr int StateFraction = 32;
+constexpr int MultiplicandShift = 27;
 
 // Cycle, counted from the start cycle S of a sample, in which each group's
 // coefficient feeds the register of its stage (stages 10, 11, 12, 15, 16).
 constexpr int UseCycle[NumCoefGroups] = {9, 10, 11, 14, 15};
-const char* const GroupNames[NumCoefGroups] = {"matrix", "offsets", "FIR", "IIR B", "IIR A"};
+const char* const GroupNames[NumCoefGroups] = {"matrix", "offsets", "FIR", "IIR B", "IIR D"};
 
 // The specification fixes the register write to cycle C + L_REG but not the
 // pipeline point at which a coefficient change meets a running pulse, so
 // these shifts from the nominal cycle stay open until the DUT shows one.
 const std::vector<int> CandidateShifts = {-1, 0, 1, 2};
 
-int index_of(uint32_t offset) { return static_cast<int>((offset - RegChIirA1) / 4); }
+int index_of(uint32_t offset) { return static_cast<int>((offset - RegChIirD1) / 4); }
 
-bool iir_word(uint32_t offset) { return offset < RegChQmcI; }
+uint32_t word_mask(uint32_t offset) {
+  if (offset >= RegChQmcI) return 0xffffffff;
+  return (offset - RegChIirD1) % 0x20 < 0x10 ? DecayMask : GainMask;
+}
 
 CoefGroup group_of(uint32_t offset) {
   if (offset == RegChQmcI || offset == RegChQmcQ) return GroupMatrix;
   if (offset == RegChOffset) return GroupOffset;
   if (offset >= RegChFirI) return GroupFir;
-  const uint32_t within = (offset - RegChIirA1) % 0x20;
-  return within < 0x10 ? GroupIirA : GroupIirB;
+  const uint32_t within = (offset - RegChIirD1) % 0x20;
+  return within < 0x10 ? GroupIirD : GroupIirB;
 }
 
 int64_t half(uint32_t word, int which) {
@@ -63,7 +70,7 @@ CondChain::CondChain() {
 }
 
 bool CondChain::mapped(uint32_t offset) {
-  return offset >= RegChIirA1 && offset < RegChCoefEnd && offset != RegChOffset + 4;
+  return offset >= RegChIirD1 && offset < RegChCoefEnd && offset != RegChOffset + 4;
 }
 
 void CondChain::reset(uint64_t cycle) {
@@ -90,7 +97,7 @@ void CondChain::write(int channel, uint32_t offset, uint32_t data, uint64_t cycl
   std::deque<Version>& versions = versions_[channel];
   Coefs coefs = versions.back().coefs;
   const uint32_t old_word = coefs.words[index_of(offset)];
-  const uint32_t new_word = iir_word(offset) ? data & IirMask : data;
+  const uint32_t new_word = data & word_mask(offset);
   coefs.words[index_of(offset)] = new_word;
   if (versions.back().cycle == cycle) {
     versions.back().coefs = coefs;
@@ -105,7 +112,7 @@ void CondChain::write(int channel, uint32_t offset, uint32_t data, uint64_t cycl
   const bool rf = mode == 0;
   bool relevant = changed != 0;
   if (group == GroupMatrix || offset >= RegChFirQ) relevant &= rf;
-  if (group == GroupIirA || group == GroupIirB) relevant &= !rf;
+  if (group == GroupIirD || group == GroupIirB) relevant &= !rf;
   if (offset == RegChOffset && !rf) relevant &= (changed & 0xffff) != 0;
   if (!relevant) return;
 
@@ -228,26 +235,29 @@ void CondChain::process(int channel, uint64_t sample_cycle, const ChainInput inp
     if (rf || masked) {
       state.state.fill(0);
     } else {
-      const Coefs& feedback = at(GroupIirA);
-      const Coefs& forward = at(GroupIirB);
+      const Coefs& decays = at(GroupIirD);
+      const Coefs& gains = at(GroupIirB);
+      int64_t sections[Lanes] = {};
       for (int section = 0; section < IirSections; ++section) {
-        const uint32_t a_base = section == 0 ? RegChIirA1 : RegChIirA2;
+        const uint32_t d_base = section == 0 ? RegChIirD1 : RegChIirD2;
         const uint32_t b_base = section == 0 ? RegChIirB1 : RegChIirB2;
         const int64_t previous = state.state[section];
+        const int64_t multiplicand = 2 * (previous >> MultiplicandShift) + 1;
         int64_t value = 0;
         for (int p = 0; p < IirCoefs; ++p) {
-          const int64_t a = sign_extend(word(feedback, a_base + 4 * static_cast<uint32_t>(p)), 18);
-          int64_t sum = rnd(a * previous, 17);
+          const int64_t d = word(decays, d_base + 4 * static_cast<uint32_t>(p));
+          int64_t sum = previous - d * multiplicand;
           for (int m = 0; m <= p; ++m) {
             const int64_t b =
-                sign_extend(word(forward, b_base + 4 * static_cast<uint32_t>(p - m)), 18);
-            sum += rnd(b * x2[0][m], 17);
+                sign_extend(word(gains, b_base + 4 * static_cast<uint32_t>(p - m)), GainBits);
+            sum += b * x2[0][m];
           }
-          value = clamp(sum, -Sat24 - 1, Sat24);
-          x3[0][p] += value;
+          value = clamp(sum, -Sat56 - 1, Sat56);
+          sections[p] += value;
         }
         state.state[section] = value;
       }
+      for (int p = 0; p < IirCoefs; ++p) x3[0][p] += rnd(sections[p], StateFraction);
     }
 
     // saturation, clip counts and mask

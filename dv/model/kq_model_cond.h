@@ -19,9 +19,9 @@ namespace kq {
 // Register window
 // =============================================================================
 
-constexpr uint32_t RegChIirA1 = 0x50;
+constexpr uint32_t RegChIirD1 = 0x50;
 constexpr uint32_t RegChIirB1 = 0x60;
-constexpr uint32_t RegChIirA2 = 0x70;
+constexpr uint32_t RegChIirD2 = 0x70;
 constexpr uint32_t RegChIirB2 = 0x80;
 constexpr uint32_t RegChQmcI = 0x90;
 constexpr uint32_t RegChQmcQ = 0x94;
@@ -33,10 +33,10 @@ constexpr uint32_t RegChCoefEnd = 0xe0;
 constexpr int FirTaps = 16;
 constexpr int IirSections = 2;
 constexpr int IirCoefs = 4;
-constexpr int CoefWords = (RegChCoefEnd - RegChIirA1) / 4;
+constexpr int CoefWords = (RegChCoefEnd - RegChIirD1) / 4;
 
 // stage that uses a coefficient group, counted as in the pulse pipeline
-enum CoefGroup { GroupMatrix, GroupOffset, GroupFir, GroupIirB, GroupIirA, NumCoefGroups };
+enum CoefGroup { GroupMatrix, GroupOffset, GroupFir, GroupIirB, GroupIirD, NumCoefGroups };
 
 // =============================================================================
 // Chain
