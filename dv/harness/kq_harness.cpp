@@ -18,7 +18,7 @@ void usage() {
       "usage: kq_harness --test NAME [--seed N | --seeds FIRST:LAST] [--cases DIR]\n"
       "                  [--capture CHANNEL --capture-file FILE.npy] [--limit CYCLES]\n"
       "                  [--gaps 0|1] [--backpressure 0|1] [--verbose] [+verilator+...]\n"
-      "NAME is random, random_ro, latency or the name of a .kqt file in the cases folder.\n");
+      "NAME is random, random_ro, latency, latency_cond or the name of a .kqt file in the cases folder.\n");
 }
 
 bool parse_number(const std::string& text, uint64_t* value) {
@@ -90,7 +90,8 @@ int main(int argc, char** argv) {
   if (seeds.empty()) seeds.push_back(1);
 
   const std::string path = cases + "/" + test + ".kqt";
-  const bool generated = test == "random" || test == "random_ro" || test == "latency";
+  const bool generated =
+      test == "random" || test == "random_ro" || test == "latency" || test == "latency_cond";
   if (!generated && !std::ifstream(path)) {
     printf("ERROR no test %s (looked for %s)\n", test.c_str(), path.c_str());
     return 2;
@@ -114,8 +115,8 @@ int main(int argc, char** argv) {
 
     if (test == "random" || test == "random_ro") {
       kq::run_random(&bench, test == "random_ro");
-    } else if (test == "latency") {
-      kq::run_latency(&bench);
+    } else if (test == "latency" || test == "latency_cond") {
+      kq::run_latency(&bench, test == "latency_cond");
     } else {
       kq::run_script(&bench, path);
     }

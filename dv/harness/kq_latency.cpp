@@ -16,9 +16,17 @@ constexpr int Window = 8;
 constexpr int64_t Level = 12000;
 constexpr uint64_t ScanCycles = 200;
 
+// FIR taps with unit gain at DC, a bias-tee inverse for a time constant of
+// 2,000 samples and a second section for a faster droop, on channel 1
+constexpr uint32_t FirWords[] = {0x03d73ccd, 0x00a4feb8};
+constexpr uint32_t IirGain1 = 2148021;
+constexpr uint32_t IirDecay2[] = {134084, 267899, 401448, 534729};
+constexpr uint32_t IirGain2[] = {85899346, 85727719, 85556435, 85385493};
+
 class LatencyTest {
  public:
-  explicit LatencyTest(Bench* bench) : bench_(*bench), loader_(bench) {}
+  LatencyTest(Bench* bench, bool coefficients)
+      : bench_(*bench), loader_(bench), coefficients_(coefficients) {}
   int run();
 
  private:
@@ -30,6 +38,7 @@ class LatencyTest {
 
   Bench& bench_;
   Loader loader_;
+  bool coefficients_;
 };
 
 uint64_t LatencyTest::word(const std::string& mnemonic, const AsmFields& fields) {
@@ -109,6 +118,17 @@ int LatencyTest::run() {
   write_reg(input + RegRoSetBase + RegRoCharge, 0x00010000);
   write_reg(RegChannelBase + RegChannelSpan + RegChCtrl, 1);
 
+  // Offsets stay zero, so the first non-zero sample is still the pulse's.
+  if (coefficients_) {
+    const uint32_t channel = RegChannelBase + RegChannelSpan;
+    for (uint32_t index = 0; index < 2; ++index) write_reg(channel + RegChFirI + 4 * index, FirWords[index]);
+    for (uint32_t index = 0; index < 4; ++index) {
+      write_reg(channel + RegChIirB1 + 4 * index, IirGain1);
+      write_reg(channel + RegChIirD2 + 4 * index, IirDecay2[index]);
+      write_reg(channel + RegChIirB2 + 4 * index, IirGain2[index]);
+    }
+  }
+
   // feedback at the earliest start, skew 0 and 8 samples
   int64_t pulse_start = 0;
   const int64_t skew0 = shot(0, LResult, &pulse_start);
@@ -131,8 +151,9 @@ int LatencyTest::run() {
     const std::string quarter = samples % 4 ? "." + std::to_string(25 * (samples % 4)) : "";
     return std::to_string(samples / 4) + quarter;
   };
-  printf("feedback latency: skew 0: %s cycles, skew 8: %s cycles, target %d\n", cycles(skew0).c_str(),
-         cycles(skew8).c_str(), FeedbackTarget);
+  printf("feedback latency%s: skew 0: %s cycles, skew 8: %s cycles, target %d\n",
+         coefficients_ ? " with coefficients" : "", cycles(skew0).c_str(), cycles(skew8).c_str(),
+         FeedbackTarget);
   printf("output latency: instruction start to first DAC sample: %lld cycles, L_OUT %d\n",
          static_cast<long long>(output), LOut);
   printf("result latency: last ADC sample to first start using the result: %lld cycles, L_RESULT %d\n",
@@ -149,8 +170,8 @@ int LatencyTest::run() {
 
 }  // namespace
 
-int run_latency(Bench* bench) {
-  LatencyTest test(bench);
+int run_latency(Bench* bench, bool coefficients) {
+  LatencyTest test(bench, coefficients);
   return test.run();
 }
 

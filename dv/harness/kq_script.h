@@ -30,6 +30,6 @@ class Loader {
 
 int run_script(Bench* bench, const std::string& path);
 int run_random(Bench* bench, bool readout);
-int run_latency(Bench* bench);
+int run_latency(Bench* bench, bool coefficients = false);
 
 }  // namespace kq
