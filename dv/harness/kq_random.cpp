@@ -20,10 +20,17 @@ constexpr uint64_t MaxWindow = 48;
 constexpr unsigned BitsPerInput = 8;
 constexpr unsigned MaxConditionals = 12;
 
+// coefficient writes during a run, each of which may open timing readings
+constexpr unsigned MaxLiveWrites = 6;
+
 class RandomTest {
  public:
-  RandomTest(Bench* bench, bool readout)
-      : bench_(*bench), rng_(bench->rng), loader_(bench), readout_(readout) {}
+  RandomTest(Bench* bench, bool readout, bool conditioning)
+      : bench_(*bench),
+        rng_(bench->rng),
+        loader_(bench),
+        readout_(readout),
+        conditioning_(conditioning) {}
   int run();
 
  private:
@@ -33,6 +40,8 @@ class RandomTest {
   void write_reg(uint32_t address, uint32_t data);
   void setup();
   void channel_settings();
+  void coefficients(int channel);
+  uint32_t coefficient_word(uint32_t offset);
   std::vector<uint64_t> program(int channel, const std::vector<unsigned>& barriers,
                                 size_t segment_length);
   void start_run();
@@ -65,6 +74,9 @@ class RandomTest {
   uint64_t shots_ = 0;
   uint64_t ones_ = 0;
   uint64_t invalids_ = 0;
+
+  bool conditioning_ = false;
+  unsigned live_writes_ = 0;
 };
 
 uint64_t RandomTest::word(const std::string& mnemonic, const AsmFields& fields) {
@@ -143,6 +155,42 @@ void RandomTest::channel_settings() {
     write_reg(base + RegChSkew, skew);
     const unsigned slew = chance(40) ? 0 : static_cast<unsigned>(1 + pick(chance(50) ? 200 : 65535));
     write_reg(base + RegChSlew, slew);
+    if (conditioning_) coefficients(channel);
+  }
+}
+
+// =============================================================================
+// Conditioning
+// =============================================================================
+
+// Mostly a calibrated chain near identity, sometimes any code at all
+uint32_t RandomTest::coefficient_word(uint32_t offset) {
+  auto near = [&](int64_t centre, int64_t spread) {
+    return static_cast<uint32_t>((centre + static_cast<int64_t>(pick(2 * spread + 1)) - spread) & 0xffff);
+  };
+  const bool wild = chance(15);
+  if (offset == RegChQmcI) return wild ? static_cast<uint32_t>(rng_()) : near(16384, 2000) | near(0, 1500) << 16;
+  if (offset == RegChQmcQ) return wild ? static_cast<uint32_t>(rng_()) : near(0, 1500) | near(16384, 2000) << 16;
+  if (offset == RegChOffset) return wild ? static_cast<uint32_t>(rng_()) : near(0, 600) | near(0, 600) << 16;
+  if (offset >= RegChFirI) {
+    const bool first = offset == RegChFirI || offset == RegChFirQ;
+    if (wild) return static_cast<uint32_t>(rng_());
+    return (first ? near(15000, 3000) : near(0, 800)) | near(0, first ? 1500 : 300) << 16;
+  }
+
+  // IIR: a time constant from 64 to 2^20 samples and a gain below 1/8, or a
+  // bias-tee inverse with no decay
+  const bool decay = (offset - RegChIirD1) % 0x20 < 0x10;
+  if (wild) return static_cast<uint32_t>(rng_()) & (decay ? 0x3fffff : 0x3fffffff);
+  if (decay) return chance(20) ? 0 : static_cast<uint32_t>(pick(uint64_t{1} << (10 + pick(12))));
+  const int64_t gain = static_cast<int64_t>(pick(uint64_t{1} << (16 + pick(13))));
+  return static_cast<uint32_t>((chance(50) ? -gain : gain) & 0x3fffffff);
+}
+
+void RandomTest::coefficients(int channel) {
+  const uint32_t base = RegChannelBase + RegChannelSpan * static_cast<uint32_t>(channel);
+  for (uint32_t offset = RegChIirD1; offset < RegChCoefEnd; offset += 4) {
+    if (CondChain::mapped(offset)) write_reg(base + offset, coefficient_word(offset));
   }
 }
 
@@ -367,6 +415,13 @@ void RandomTest::traffic() {
   if (!bench_.lite.idle() || !chance(20)) return;
   const int channel = static_cast<int>(pick(NumChannels));
   const uint32_t base = RegChannelBase + RegChannelSpan * channel;
+  if (conditioning_ && live_writes_ < MaxLiveWrites && chance(3)) {
+    uint32_t offset = RegChIirD1 + 4 * static_cast<uint32_t>(pick((RegChCoefEnd - RegChIirD1) / 4));
+    if (!CondChain::mapped(offset)) offset = RegChOffset;
+    bench_.lite.write(base + offset, coefficient_word(offset));
+    ++live_writes_;
+    return;
+  }
   if (readout_ && chance(30)) {
     static const uint32_t views[] = {RegMeasBase + RegMeasValid, RegMeasBase + RegMeasValue,
                                      RegMeasBase + RegMeasInvalid, RegMeasBase + RegMeasPending,
@@ -497,6 +552,7 @@ int RandomTest::run() {
   const int runs = chance(50) ? 2 : 1;
   for (int run = 0; run < runs && !bench_.stopped(); ++run) {
     for (bool& flag : conditional_) flag = false;
+    live_writes_ = 0;
     channel_settings();
     start_run();
     bench_.run(20);
@@ -515,13 +571,14 @@ int RandomTest::run() {
            static_cast<unsigned long long>(counts.rejected),
            static_cast<unsigned long long>(counts.stale));
   }
+  if (conditioning_) printf("coefficient timing: %s\n", bench_.model.chain_timing().c_str());
   return bench_.failed() ? 1 : 0;
 }
 
 }  // namespace
 
-int run_random(Bench* bench, bool readout) {
-  RandomTest test(bench, readout);
+int run_random(Bench* bench, bool readout, bool conditioning) {
+  RandomTest test(bench, readout, conditioning);
   return test.run();
 }
 

@@ -684,8 +684,9 @@ void Model::compute_samples(int channel) {
 }
 
 // Stages 10 to 17 run ChainDepth cycles behind the samples, when every
-// coefficient they use is settled. The clip counts come from the first
-// timing reading, so a CLIP read that meets an open reading may be off.
+// coefficient they use is settled. Clips on which the open timing readings
+// differ reach the counters once the DAC samples settle the readings, so a
+// CLIP read in between may be short.
 void Model::condition(int channel) {
   if (cycle_ < ChainDepth) return;
   const Channel& state = channels_[channel];

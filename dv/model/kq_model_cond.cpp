@@ -280,9 +280,18 @@ void CondChain::output(size_t reading, int channel, uint64_t sample, int32_t* i,
   *q = state.out_q[sample % OutputRing];
 }
 
+// Each reading counts its own clips, which are handed over once every
+// reading agrees on them.
 void CondChain::take_clips(int channel, uint32_t* clip_i, uint32_t* clip_q) {
-  *clip_i = readings_[0].channels[channel].clip_i;
-  *clip_q = readings_[0].channels[channel].clip_q;
+  *clip_i = 0;
+  *clip_q = 0;
+  const ChannelState& first = readings_[0].channels[channel];
+  for (const Reading& reading : readings_) {
+    const ChannelState& state = reading.channels[channel];
+    if (state.clip_i != first.clip_i || state.clip_q != first.clip_q) return;
+  }
+  *clip_i = first.clip_i;
+  *clip_q = first.clip_q;
   for (Reading& reading : readings_) {
     reading.channels[channel].clip_i = 0;
     reading.channels[channel].clip_q = 0;
