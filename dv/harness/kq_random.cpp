@@ -75,6 +75,8 @@ class RandomTest {
   uint64_t ones_ = 0;
   uint64_t invalids_ = 0;
 
+  uint64_t joint_counts_ = 0;
+
   bool conditioning_ = false;
   unsigned live_writes_ = 0;
 };
@@ -280,6 +282,12 @@ void RandomTest::readout_setup() {
     loader_.load(MemWeightBase + MemWeightSpan * static_cast<uint32_t>(input), words);
     write_reg(base + RegRoMode, 0);
   }
+
+  // Correlator c pairs bit c of input 0's reader with bit 8 + c of input 1's.
+  for (uint32_t correlator = 0; correlator < NumCorrelators; ++correlator) {
+    write_reg(RegStatsBase + RegStatsPair + 4 * correlator,
+              correlator | (BitsPerInput + correlator) << 8 | 1u << 16);
+  }
 }
 
 // Mode, delay, NCO and the four sets of both inputs, the ADC traces, the
@@ -398,6 +406,21 @@ void RandomTest::readout_checks() {
     bench_.lite.read(RegReadoutBase + RegReadoutSpan * static_cast<uint32_t>(input) + RegRoStatus);
   }
   bench_.wait_idle();
+
+  // statistics of every bit a reader writes, and the joint counts
+  for (uint32_t bit = 0; bit < 2 * BitsPerInput; ++bit) {
+    write_reg(RegStatsBase + RegStatsSelect, bit);
+    for (uint32_t offset = RegStatsShots; offset <= RegStatsSumQHi; offset += 4) {
+      bench_.lite.read(RegStatsBase + offset);
+    }
+    bench_.wait_idle();
+  }
+  std::vector<LiteHandle> joints;
+  for (uint32_t index = 0; index < 4 * NumCorrelators; ++index) {
+    joints.push_back(bench_.lite.read(RegStatsBase + RegStatsJoint + 4 * index));
+  }
+  bench_.wait_idle();
+  for (const LiteHandle& joint : joints) joint_counts_ += joint->rdata;
   while (!bench_.shots.empty()) {
     const ShotRecord& shot = bench_.shots.front();
     ++shots_;
@@ -570,6 +593,7 @@ int RandomTest::run() {
            static_cast<unsigned long long>(counts.rule_steps),
            static_cast<unsigned long long>(counts.rejected),
            static_cast<unsigned long long>(counts.stale));
+    printf("statistics: %llu joint counts read\n", static_cast<unsigned long long>(joint_counts_));
   }
   if (conditioning_) printf("coefficient timing: %s\n", bench_.model.chain_timing().c_str());
   return bench_.failed() ? 1 : 0;
