@@ -5,6 +5,7 @@
 #include <cmath>
 #include <cstdio>
 #include <string>
+#include <vector>
 
 #include "kq_dsp.h"
 #include "kq_isa.h"
@@ -254,6 +255,59 @@ void check_result_timing() {
 
 }  // namespace
 
+// Samples n = 0, 1, ... of a DC pulse at the DAC, from its first one on
+std::vector<int32_t> dc_pulse(Driver& driver, int level, int count) {
+  driver.program(0, 0, {assemble_line("sta", {{"amp", level}, {"dur", 40}}), assemble_line("end", {})});
+  driver.write(RegChannelBase + RegChCtrl, 1);
+  driver.step(4);
+  const uint64_t accepted = driver.write(RegTimebaseBase + RegStartCmd, 0x001);
+  while (driver.model.time_base() < accepted + LStart + LOut) driver.step();
+  std::vector<int32_t> samples;
+  while (static_cast<int>(samples.size()) < count) {
+    for (int lane = 0; lane < Lanes; ++lane) samples.push_back(driver.model.dac_i(0, lane));
+    driver.step();
+  }
+  return samples;
+}
+
+void check_fir_step() {
+  const int64_t taps[FirTaps] = {9000, 4000, -2000, 1500, -700, 300, 0, 0,
+                                 0,    0,    0,     0,    0,    0,   0, 25};
+  Driver driver;
+  for (uint32_t index = 0; index < FirTaps / 2; ++index) {
+    driver.write(RegChannelBase + RegChFirI + 4 * index,
+                 static_cast<uint32_t>(taps[2 * index] & 0xffff) |
+                     static_cast<uint32_t>(taps[2 * index + 1] & 0xffff) << 16);
+  }
+  const int level = 1000;
+  const std::vector<int32_t> samples = dc_pulse(driver, level, 20);
+  bool ok = true;
+  int64_t sum = 0;
+  for (int n = 0; n < 20; ++n) {
+    sum += n < FirTaps ? taps[n] : 0;
+    ok &= samples[n] == (level * sum + 8192) >> 14;
+  }
+  check(ok, "FIR step response is the running sum of the taps");
+}
+
+void check_iir_integrator() {
+  // With no decay and equal gains, lane p of cycle t adds (4t + p + 1) b x
+  // to the state, and the output rounds it once at 2^-32.
+  const int64_t gain = 3000000;
+  Driver driver;
+  for (uint32_t index = 0; index < 4; ++index) {
+    driver.write(RegChannelBase + RegChIirB1 + 4 * index, static_cast<uint32_t>(gain));
+  }
+  const int level = 700;
+  const std::vector<int32_t> samples = dc_pulse(driver, level, 40);
+  bool ok = true;
+  for (int n = 0; n < 40; ++n) {
+    const int64_t state = (n + 1) * gain * level;
+    ok &= samples[n] == level + ((state + (int64_t{1} << 31)) >> 32);
+  }
+  check(ok, "IIR integrator adds b x per sample at the state scale");
+}
+
 int main() {
   check_stretch_table();
   check_sincos();
@@ -263,6 +317,8 @@ int main() {
   check_absolute_start();
   check_sync_timing();
   check_result_timing();
+  check_fir_step();
+  check_iir_integrator();
   printf("%s model self-test: %d checks, %d failed\n", failures ? "FAIL" : "PASS", checks, failures);
   return failures ? 1 : 0;
 }
