@@ -84,6 +84,7 @@ package kq_pkg;
   localparam int LOut = 19;
   localparam int LResult = 10;
   localparam int LDeliver = 2;
+  localparam int LAnn = 3;
   localparam int LStart = 12;
   localparam int LSync = 4;
   localparam int LBar = 4;

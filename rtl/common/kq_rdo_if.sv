@@ -1,19 +1,19 @@
 // =============================================================================
-// kq_rdo_if.sv : readout requests from one channel
+// kq_rdo_if.sv : readout announcements from one channel
 // =============================================================================
 
 interface kq_rdo_if;
   import kq_pkg::*;
 
-  // announce, one cycle before the RDO start
+  // announcement from a flop, LAnn cycles before the RDO start
   logic                      announce;
   logic                      input_sel;
   logic [ResultBitWidth-1:0] result_bit;
   logic [  DiscSetWidth-1:0] disc_set;
   logic [   WindowWidth-1:0] window;
 
-  // start cycle
-  logic                      start;
+  // from a flop, in the cycle after the channel halts or stops
+  logic                      cut;
 
   modport source(
       output announce,
@@ -21,7 +21,7 @@ interface kq_rdo_if;
       output result_bit,
       output disc_set,
       output window,
-      output start
+      output cut
   );
   modport sink(
       input announce,
@@ -29,6 +29,6 @@ interface kq_rdo_if;
       input result_bit,
       input disc_set,
       input window,
-      input start
+      input cut
   );
 endinterface
