@@ -280,6 +280,13 @@ other in every cycle. An RDO's duration is its window length. The next
 instruction after a SYNC or BAR starts at the time given in sections 4.4
 and 4.5.
 
+The issue engine works out its schedule L_ANN + 1 cycles ahead of the start
+cycles, so an RDO that starts in cycle *S* is announced to the measurement unit
+in cycle *S* - L_ANN whatever instructions come before it. L_START, L_SYNC,
+L_BAR and L_SWAP are long enough for this, and no program can make an
+announcement late. A conditional instruction still decides in its own start
+cycle (section 5.2).
+
 4.4 SYNC
 --------
 
@@ -301,19 +308,23 @@ An edge in cycle *S* + *timeout* - 1 is still taken.
 4.5 BAR
 -------
 
-A BAR that starts in cycle *A* waits until every channel in its mask is waiting
-at a BAR with an identical mask. The barrier completes in the cycle *X* in which
-the last member arrives, and every member starts its next instruction in cycle
-*X* + L_BAR. A channel waiting at a BAR with a different, overlapping mask is
-not counted, because pairwise and then wider barriers are normal programs.
-Arrivals are cleared in the completion cycle.
+A BAR that starts in cycle *A* arrives at the barrier in that cycle and waits
+until every channel in its mask is waiting at a BAR with an identical mask. The
+barrier completes in the cycle *X* in which the last member arrives, and every
+member starts its next instruction in cycle *X* + L_BAR. A channel waiting at a
+BAR with a different, overlapping mask is not counted, because pairwise and
+then wider barriers are normal programs. Arrivals are cleared when the barrier
+completes, so a later BAR always starts a new barrier.
 
-A waiting channel halts with code ``BAR_TIMEOUT`` in cycle *A* + *timeout* if
-the barrier has not completed by then. Completion in that same cycle wins, so a
-barrier releases all its members or none. A waiting channel halts with code
-``BAR_MEMBER_HALTED`` in the cycle after the first cycle in which a member of
-its mask is halted or stopped, including a member that halted or stopped before
-the BAR started.
+A waiting channel halts with code ``BAR_TIMEOUT`` in cycle *A* + *timeout* + 3
+if the barrier has not completed by cycle *A* + *timeout*. A completion in
+cycle *A* + *timeout* still wins, so a barrier releases all its members or
+none. A waiting channel halts with code ``BAR_MEMBER_HALTED`` in cycle *Y* + 3,
+where *Y* is the first cycle from *A* on in which a member of its mask is
+halted or stopped. A member that halted or stopped before the BAR started gives
+*Y* = *A*. A member counts as halted or stopped from the cycle in which it
+halts or stops (section 4.7). When *Y* = *A* + *timeout*, the code is
+``BAR_MEMBER_HALTED``.
 
 4.6 END and bank swap
 ---------------------
@@ -347,6 +358,10 @@ The stop command stops a channel in cycle *C* + L_REG. A busy channel then
 drains and ends STOPPED. A channel that is not busy enters STOPPED at once.
 Stop holds no logic in reset, so the channel's registers and program banks
 accept host accesses in the next cycle.
+
+An RDO of a channel that halts or stops in cycle *H* is cut when its pulse has
+not ended by cycle *H*. This includes an RDO that was announced and has not
+started, and its bit is completed invalid as section 5.1 describes.
 
 5 Conditions and the outcome register
 =====================================
@@ -718,10 +733,11 @@ Constant        Cycles  From, to
 L_OUT           19      instruction start cycle to its first sample at the DAC ports (skew 0)
 L_RESULT        10      last ADC sample of a window to the first start that can use its result
 L_DELIVER       2       discriminator write to the result being usable (part of L_RESULT)
-L_START         12      START accepted to the first start
-L_SYNC          4       rising filter edge to the next start
-L_BAR           4       last arrival to the next start
-L_SWAP          6       minimum END duration, covers the fetch restart
+L_ANN           3       RDO announcement to its start cycle
+L_START         15      START accepted to the first start
+L_SYNC          5       rising filter edge to the next start
+L_BAR           7       last arrival to the next start
+L_SWAP          9       minimum END duration, covers the fetch restart
 L_REG           3       register write accepted to its effect
 L_DRAIN         84      last issue cycle to the final channel state
 MIN_RO_DELAY    4       smallest RO_DELAY value
