@@ -373,18 +373,25 @@ The measurement unit holds a 32-bit outcome register. Each bit has a value, a
 valid flag, an invalid flag, a pending flag and the tag of the RDO that owns it.
 After reset every bit is not valid, not invalid and not pending, with value 0.
 
-Each issue engine announces an RDO one cycle before its start. The RDO that
-owns bit *b* (section 7.1) sets its pending flag in its start cycle *S*, so the
-pending flag is seen by every channel's decision in that same cycle, and takes
-the bit's tag. Its result is written by the readout in cycle
-*W* + L_RESULT - L_DELIVER and delivered L_DELIVER cycles later, in every
-channel at once. In the delivery cycle the bit becomes valid, its value and
-invalid flag take the result's, and its pending flag clears. A result is
-stale when a later RDO owns the bit by the result's delivery cycle. A stale
-result is dropped, so nothing is delivered and the bit stays pending for the
-later RDO, and it is logged (``STALE_RESULT``). A rejected RDO that owns its
-bit writes it invalid in its start cycle, so that result is delivered in cycle
-*S* + L_DELIVER.
+An RDO that starts in cycle *S* is announced in cycle *S* - L_ANN. The
+measurement unit arbitrates all announcements of one cycle together
+(section 7.1) and registers the decision in cycle *S* - 2. The RDO that owns
+bit *b* sets its pending flag in its start cycle *S* and gives the bit a new
+tag. Its result is written by the readout in cycle *W* + L_RESULT - L_DELIVER
+and delivered L_DELIVER cycles later, in every channel at once. In the delivery
+cycle the bit becomes valid, its value and invalid flag take the result's, and
+its pending flag clears. A result is stale when a later RDO owns the bit by the
+result's delivery cycle. A stale result is dropped, so nothing is delivered and
+the bit stays pending for the later RDO, and it is logged (``STALE_RESULT``)
+in its write cycle. A rejected RDO that owns its bit writes it invalid in its
+start cycle, so that result is delivered in cycle *S* + L_DELIVER.
+
+The channels decide on the outcome view, a register at the output of the
+measurement unit. In every cycle *t* the view holds exactly the outcome
+register of cycle *t* + 1, so the decision for an instruction that starts in
+*S* is taken in *S* - 1 on the register of cycle *S*. The delivery strobes of
+the feedback rules come from the same view. Host reads return the outcome
+register itself.
 
 The default register holds one default value per bit.
 
@@ -409,6 +416,50 @@ the value equal to the polarity, the rule adds ``P << 16`` to the frame's phase
 offset, effective for the samples of that delivery cycle. When an STP and a
 rule update one frame in the same cycle, the STP is applied first and the
 rule's step is added to the result.
+
+5.4 Committed RDOs
+------------------
+
+The announcement commits an RDO. An RDO that owns its bit always completes
+under its own tag, with a result, an invalid write or a stale drop, so the
+pending marks that other channels have already seen stay consistent. An
+accepted RDO is cancelled when its channel halts or stops in a cycle *H* before
+its pulse has ended (*S* + *window* - 1 >= *H*), or when a readout reset of its
+input takes effect before its window has closed. A cancelled RDO writes its bit
+invalid under its own tag and is logged once with code ``RDO_CUT`` and the bit
+number as detail. The cycles depend on how far the RDO has come, as listed
+below. *R* is the first cycle in which the input is in reset, which is
+L_REG cycles after the reset command is accepted.
+
+===================  ====================  ================  ===========  ===================
+Cancelled by         RDO                   Window            Bit written  Logged by, in cycle
+===================  ====================  ================  ===========  ===================
+halt or stop in *H*  *S* >= *H* + 2        never opened      *S*          measurement, *S*
+halt or stop in *H*  *S* <= *H* + 1        ended in *H* + 3  *H* + 11     readout, *H* + 3
+readout reset        *S* = *R* or *R* + 1  never opened      *S*          measurement, *S*
+readout reset        *S* < *R* <= *W*      ended in *R*      *R* + 8      readout, *R*
+===================  ====================  ================  ===========  ===================
+
+Every invalid write is delivered L_DELIVER cycles after it. A window that is
+ended yields one result through the normal result path, with its invalid flag
+set and value 0, so a result whose window had already closed is not affected.
+A cancelled RDO still sets its pending flag and takes its tag in *S*. An RDO
+that was rejected has already written its bit and is not cancelled again, and
+an RDO hit by both a cut and a readout reset is written and logged once.
+
+A cut RDO stops making its input busy for RDOs announced from cycle *H* + 2
+on. While the input is in reset, RDOs are rejected as section 7.1 describes.
+The channel announces no RDO from cycle *H* on.
+
+A START that clears the readout NCO of an input (section 4.2) takes effect in
+its first start cycle *S0*. Every RDO on that input that started before *S0*
+and whose window has not closed by then (*W* >= *S0*) gets an invalid result,
+wherever the RDO was in its announcement, arbitration or schedule when the
+START was accepted. Its window runs to its end, its result is written in the
+normal cycle, and the readout logs ``RO_CLEAR_IN_WINDOW`` in *S0* with the
+input as detail. An RDO that starts in *S0* or later opens its window on the
+cleared phase and is not affected. A window that a readout reset or a cut ends
+in *S0* is logged only as ``RDO_CUT``.
 
 6 Pulse datapath
 ================
@@ -620,15 +671,17 @@ The result is written in cycle *W* + L_RESULT - L_DELIVER and can steer an
 instruction that starts in cycle *W* + L_RESULT.
 
 An input is busy from the start cycle of an accepted RDO to the window's last
-cycle *W*. An RDO is rejected when its input is busy in its start cycle
-(``RDO_BUSY``), when a lower channel issues an RDO for the same input in the
-same cycle (``RDO_COLLISION``), or when the input is in host-update mode
-(``RDO_UPDATE_MODE``). A rejected RDO writes its bit invalid in its start cycle,
-so the bit is delivered invalid in cycle *S* + L_DELIVER. When RDOs of several
-channels name the same result bit in one cycle, the lowest of them owns the bit
-and every other one is rejected (``RDO_COLLISION``) without writing the bit.
-Every rejection is logged by the measurement unit with the bit number as
-detail.
+cycle *W*. An RDO is rejected when its input is busy in its start cycle or in
+reset in cycle *S* - 2 (``RDO_BUSY``), when a lower channel announces an RDO
+for the same input in the same cycle (``RDO_COLLISION``), or when the input is
+in host-update mode in cycle *S* - 2 (``RDO_UPDATE_MODE``). A collision is
+reported ahead of the other two causes, and a busy input ahead of host-update
+mode. A rejected RDO writes its bit invalid in its start cycle, so the bit is
+delivered invalid in cycle *S* + L_DELIVER. When RDOs of several channels name
+the same result bit in one cycle, the lowest of them owns the bit and every
+other one is rejected (``RDO_COLLISION``) without writing the bit. Every
+rejection is logged by the measurement unit in cycle *S* with the bit number
+as detail.
 
 The discrimination set selects the rotation, threshold, shifts and weight base
 of reflectometry and the filter length, dwell and polarity of charge sensing.
@@ -797,8 +850,20 @@ Stage  Register contents
 6      rounded discriminator value and range check, dwell count
 7      threshold compare, blip decision
 8      result to the measurement unit, outcome register write
-9      delivery delay
+9      outcome view, read by the decision for an instruction starting in *W* + 10
 10     delivered outcome, usable by an instruction starting in this cycle
+=====  ===========================================================================
+
+The announcement of an RDO passes the stages below on its way to the readout.
+Stage *n* holds values for an RDO that starts in cycle *S* in cycle *S* + *n*.
+
+=====  ===========================================================================
+Stage  Register contents
+=====  ===========================================================================
+-3     announcement at the channel boundary
+-2     arbitration (owner, acceptance, rejection code, tag)
+-1     outcome view with the pending flag, window request
+0      window start at the readout input, invalid write of a rejected RDO
 =====  ===========================================================================
 
 9 Memories
@@ -976,6 +1041,7 @@ Code     Name                   Detail field
 0x14     RDO_COLLISION          bit number
 0x15     RDO_UPDATE_MODE        bit number
 0x16     RO_CLEAR_IN_WINDOW     input
+0x17     RDO_CUT                bit number
 0x18     TRIGGER_GLITCH         trigger number
 0x20     START_TIME             channel mask
 0x21     START_BUSY             channel mask
@@ -1003,10 +1069,33 @@ time base and START logic is 8, the triggers 9, the register port 10, the
 memory port 11, readout inputs 0 and 1 are 12 and 13, the measurement unit 14
 and capture 15.
 
-Each source holds one pending record. A round-robin arbiter moves pending
-records into a 16-entry log FIFO. An event that finds its source's slot still
-occupied increments the drop counter instead. A sticky flag per source records
-that the source reported any event, so no event is lost without trace.
+Events are collected in lanes, and each lane holds one pending record. Every
+source has one lane, except the triggers, which have one lane per trigger, and
+the measurement unit, which has one lane per channel for the rejected and
+cancelled RDOs of that channel and one lane per input for its stale results.
+The lanes are numbered as listed below.
+
+========  ======  ==============================================
+Lane      Source  Events
+========  ======  ==============================================
+0 to 7    0 to 7  channels 0 to 7
+8         8       time base and START logic
+9 to 12   9       triggers 0 to 3
+13        10      register port
+14        11      memory port
+15, 16    12, 13  readout inputs 0 and 1
+17 to 24  14      rejected and cancelled RDOs of channels 0 to 7
+25, 26    14      stale results of readout inputs 0 and 1
+27        15      capture
+========  ======  ==============================================
+
+A round-robin arbiter moves one pending record per cycle into a 16-entry log
+FIFO while the FIFO has room. It takes the lowest occupied lane above the lane it took last, or the
+lowest occupied lane when there is none above. An event that finds its lane
+still occupied increments the drop counter instead, so every event is either
+recorded or counted. A lane that is emptied in a cycle takes a new event in
+that same cycle. A sticky flag per source records that the source reported
+any event.
 
 11 Reset
 ========
