@@ -17,21 +17,29 @@ module kq_issue_chk
     input logic                          go,
     input logic                          prime,
     input logic                          stop,
+    input logic                          take,
     input logic                          pop,
+    input logic                          scheduling,
     input logic                          queue_empty,
     input opcode_e                       head_op,
     input logic                          head_halt,
     input logic      [DurationWidth-1:0] head_duration,
+    input logic      [ TimeoutWidth-1:0] timeout_value,
+    input logic                          kill,
     input logic                          restart,
     input logic                          swap,
     input logic                          swap_ready,
     input logic                          rdo_announce,
-    input logic                          rdo_start,
+    input logic                          rdo_cut,
+    input logic                          sync_edge,
+    input logic                          sync_expiry,
     input logic      [  NumTriggers-1:0] trigger_waiting,
-    input logic      [  NumTriggers-1:0] trigger_edge,
+    input logic                          bar_wait,
     input logic                          bar_arrive,
     input logic      [  NumChannels-1:0] bar_mask,
+    input logic      [ TimeoutWidth-1:0] bar_timeout,
     input logic                          bar_release,
+    input logic                          bar_halt,
     input logic                          bar_failed,
     input logic                          err_valid,
     input err_code_e                     err_code,
@@ -39,17 +47,19 @@ module kq_issue_chk
     input logic                          invalid_flag_set
 );
 
+  localparam int Lead = LAnn + 1;
+
   default clocking cb @(posedge clk);
   endclocking
 
   default disable iff (!rst_n);
 
   // ===========================================================================
-  // Start spacing
+  // Decision spacing
   // ===========================================================================
 
-  // gap is the number of cycles to the next start asked for by the last
-  // popped instruction, counted from its start cycle.
+  // gap is the number of cycles to the next decision asked for by the last
+  // popped instruction, counted from its own decision cycle.
   logic [DurationWidth-1:0] gap;
   logic                     timed;
 
@@ -60,33 +70,37 @@ module kq_issue_chk
     end else if (pop) begin
       timed <= (head_op != OP_SYNC) && (head_op != OP_BAR);
       gap   <= head_duration;
-    end else if (state != CH_RUNNING) begin
+    end else if (!scheduling) begin
       timed <= 1'b0;
     end else begin
       gap <= gap - 1'b1;
     end
   end
 
-  a_start_on_time :
-  assert property (pop && timed |-> gap == DurationWidth'(1))
+  a_take_on_time :
+  assert property (take && timed |-> gap == DurationWidth'(1))
   else $error("kq_issue_chk[%0d]: next instruction taken %0d cycles early", ChannelIndex, gap - 1);
 
-  a_start_not_missed :
-  assert property (timed && gap == DurationWidth'(1) && state == CH_RUNNING |=> started || !active)
-  else $error("kq_issue_chk[%0d]: timed start missed", ChannelIndex);
-
-  a_sync_resume :
-  assert property ((trigger_waiting & trigger_edge) != '0 |-> ##LSync started || !active)
-  else $error("kq_issue_chk[%0d]: no start L_SYNC after the trigger edge", ChannelIndex);
-
-  a_bar_resume :
-  assert property (bar_release && (bar_arrive || state == CH_RUNNING) |-> ##(LBar + 1)
-      started || !active)
-  else $error("kq_issue_chk[%0d]: no start L_BAR after the barrier completed", ChannelIndex);
+  a_take_not_missed :
+  assert property (timed && gap == DurationWidth'(1) && scheduling && !kill && !stop |-> take)
+  else $error("kq_issue_chk[%0d]: timed decision missed", ChannelIndex);
 
   a_pop_is_start :
-  assert property (pop |=> started || !active)
-  else $error("kq_issue_chk[%0d]: popped instruction did not start", ChannelIndex);
+  assert property (pop |-> ##Lead started || !active)
+  else $error("kq_issue_chk[%0d]: popped instruction did not start L_ANN + 1 later", ChannelIndex);
+
+  a_sync_resume :
+  assert property (sync_edge |-> ##LSync started || !active)
+  else $error("kq_issue_chk[%0d]: no start L_SYNC after the trigger edge", ChannelIndex);
+
+  // The release reaches the channel two cycles after the last arrival.
+  a_bar_resume :
+  assert property (bar_release |-> ##(LBar-2) started || !active)
+  else $error("kq_issue_chk[%0d]: no start L_BAR after the barrier completed", ChannelIndex);
+
+  a_kill_not_take :
+  assert property (kill |-> !take)
+  else $error("kq_issue_chk[%0d]: decision taken in a halt or stop cycle", ChannelIndex);
 
   // ===========================================================================
   // Activity
@@ -97,7 +111,7 @@ module kq_issue_chk
   else $error("kq_issue_chk[%0d]: active in state %s", ChannelIndex, state.name());
 
   a_active_needs_go :
-  assert property ($rose(active) |-> $past(go) && $past(state) == CH_PRIMED)
+  assert property ($rose(active) |-> $past(go, Lead + 1) && $past(state) == CH_PRIMED)
   else $error("kq_issue_chk[%0d]: active again without go", ChannelIndex);
 
   a_start_active :
@@ -105,12 +119,16 @@ module kq_issue_chk
   else $error("kq_issue_chk[%0d]: start flag while inactive", ChannelIndex);
 
   a_run_start_once :
-  assert property (run_start |-> $past(go))
+  assert property (run_start |-> $past(go, Lead + 1))
   else $error("kq_issue_chk[%0d]: run start without go", ChannelIndex);
 
   a_stop_zero :
   assert property (stop && !prime |=> !active)
   else $error("kq_issue_chk[%0d]: active in the stop cycle", ChannelIndex);
+
+  a_halt_zero :
+  assert property (kill |=> !active && !on)
+  else $error("kq_issue_chk[%0d]: output in the halt cycle", ChannelIndex);
 
   a_final_zero :
   assert property (state inside {CH_IDLE, CH_DONE, CH_HALTED, CH_STOPPED} |-> !active && !on)
@@ -123,6 +141,10 @@ module kq_issue_chk
   a_failed_sticky :
   assert property (bar_failed && !prime |=> bar_failed)
   else $error("kq_issue_chk[%0d]: failed flag cleared without START", ChannelIndex);
+
+  a_failed_in_halt_cycle :
+  assert property (kill |=> bar_failed)
+  else $error("kq_issue_chk[%0d]: failed flag late for the halt cycle", ChannelIndex);
 
   // ===========================================================================
   // Queue and fetch
@@ -141,20 +163,122 @@ module kq_issue_chk
   else $error("kq_issue_chk[%0d]: swap without restart or ready", ChannelIndex);
 
   // ===========================================================================
-  // Requests and events
+  // Readout announcement and cut
   // ===========================================================================
 
-  a_rdo_start :
-  assert property (rdo_announce |=> rdo_start)
-  else $error("kq_issue_chk[%0d]: RDO announce without start", ChannelIndex);
+  a_announce_from_rdo :
+  assert property (rdo_announce |-> $past(pop && head_op == OP_RDO))
+  else $error("kq_issue_chk[%0d]: announce without an RDO decision", ChannelIndex);
 
-  a_rdo_announce :
-  assert property (rdo_start |-> $past(rdo_announce))
-  else $error("kq_issue_chk[%0d]: RDO start without announce", ChannelIndex);
+  a_rdo_announced :
+  assert property (pop && head_op == OP_RDO |=> rdo_announce)
+  else $error("kq_issue_chk[%0d]: RDO decision not announced", ChannelIndex);
+
+  a_announce_lead :
+  assert property (rdo_announce |-> ##LAnn started || !active)
+  else $error("kq_issue_chk[%0d]: RDO did not start L_ANN after its announcement", ChannelIndex);
+
+  a_no_announce_after_kill :
+  assert property (kill |=> !rdo_announce)
+  else $error("kq_issue_chk[%0d]: announce in the halt cycle", ChannelIndex);
+
+  a_cut_after_kill :
+  assert property (kill |-> ##2 rdo_cut)
+  else $error("kq_issue_chk[%0d]: no cut in the cycle after the halt cycle", ChannelIndex);
+
+  a_cut_from_kill :
+  assert property (rdo_cut |-> $past(kill, 2))
+  else $error("kq_issue_chk[%0d]: cut without a halt or stop", ChannelIndex);
+
+  // ===========================================================================
+  // SYNC wait bound
+  // ===========================================================================
+
+  logic [TimeoutWidth-1:0] sync_timeout;
+  logic [TimeoutWidth-1:0] sync_age;
+  logic                    sync_live;
+
+  assign sync_live = trigger_waiting != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sync_timeout <= '0;
+      sync_age     <= '0;
+    end else begin
+      if (pop && head_op == OP_SYNC) begin
+        sync_timeout <= timeout_value;
+      end
+      sync_age <= sync_live ? sync_age + 1'b1 : '0;
+    end
+  end
+
+  a_sync_bounded :
+  assert property (sync_live |-> sync_age < sync_timeout)
+  else $error("kq_issue_chk[%0d]: SYNC waits past its timeout", ChannelIndex);
+
+  a_sync_expiry_cycle :
+  assert property (sync_expiry |-> sync_age + 1'b1 == sync_timeout)
+  else $error("kq_issue_chk[%0d]: SYNC timed out early", ChannelIndex);
+
+  a_sync_waiting_onehot :
+  assert property ($onehot0(trigger_waiting))
+  else $error("kq_issue_chk[%0d]: waiting on two triggers", ChannelIndex);
+
+  // ===========================================================================
+  // Barrier port
+  // ===========================================================================
+
+  logic [TimeoutWidth:0] bar_age;
+  logic                  bar_arrived;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bar_age     <= '0;
+      bar_arrived <= 1'b0;
+    end else if (bar_arrive) begin
+      bar_age     <= '0;
+      bar_arrived <= 1'b1;
+    end else if (!bar_wait) begin
+      bar_arrived <= 1'b0;
+    end else begin
+      bar_age <= bar_age + 1'b1;
+    end
+  end
+
+  a_arrive_is_start :
+  assert property (bar_arrive |-> started && active)
+  else $error("kq_issue_chk[%0d]: arrival outside a BAR start cycle", ChannelIndex);
+
+  a_arrive_lead :
+  assert property (bar_arrive |-> $past(pop && head_op == OP_BAR, Lead))
+  else $error("kq_issue_chk[%0d]: arrival not L_ANN + 1 after the BAR decision", ChannelIndex);
+
+  a_arrive_pulse :
+  assert property (bar_arrive |=> !bar_arrive)
+  else $error("kq_issue_chk[%0d]: arrival held for two cycles", ChannelIndex);
+
+  a_arrive_stable :
+  assert property (bar_wait && !bar_arrive |=> $stable(bar_mask) && $stable(bar_timeout))
+  else $error("kq_issue_chk[%0d]: BAR mask or timeout changed while waiting", ChannelIndex);
 
   a_bar_self :
   assert property (bar_arrive |-> bar_mask[ChannelIndex])
   else $error("kq_issue_chk[%0d]: BAR mask without the channel", ChannelIndex);
+
+  a_bar_answer_waits :
+  assert property (bar_release || bar_halt |-> bar_arrived && bar_age >= 1)
+  else $error("kq_issue_chk[%0d]: barrier answer before the registered arrival", ChannelIndex);
+
+  // The answer to an arrival in A comes by A + timeout + 2 and a timeout
+  // halts in A + timeout + 3.
+  a_bar_bounded :
+  assert property (bar_arrived && bar_wait |->
+      bar_age <= {1'b0, bar_timeout} + (TimeoutWidth + 1)'(1))
+  else $error("kq_issue_chk[%0d]: BAR waits past its timeout", ChannelIndex);
+
+  // ===========================================================================
+  // Events
+  // ===========================================================================
 
   a_flag_pulse :
   assert property (late_flag_set || invalid_flag_set |=> err_valid &&
@@ -162,7 +286,9 @@ module kq_issue_chk
   else $error("kq_issue_chk[%0d]: violation flag without its log event", ChannelIndex);
 
   a_known :
-  assert property (!$isunknown({active, started, state, pop, rdo_announce, err_valid}))
+  assert property (!$isunknown(
+      {active, started, state, take, pop, rdo_announce, rdo_cut, bar_arrive, err_valid}
+  ))
   else $error("kq_issue_chk[%0d]: unknown control", ChannelIndex);
 
 endmodule
@@ -180,24 +306,32 @@ bind kq_issue kq_issue_chk #(
     .go              (start.go),
     .prime           (start.prime),
     .stop            (stop),
+    .take            (take),
     .pop             (pop),
+    .scheduling      (scheduling),
     .queue_empty     (queue_empty),
     .head_op         (head.op),
     .head_halt       (head.halt),
     .head_duration   (head.duration),
+    .timeout_value   (timeout_value),
+    .kill            (kill),
     .restart         (restart),
     .swap            (end_swap),
     .swap_ready      (instr.swap_ready),
     .rdo_announce    (rdo.announce),
-    .rdo_start       (rdo_start),
+    .rdo_cut         (rdo.cut),
+    .sync_edge       (sync_edge),
+    .sync_expiry     (sync_expiry),
     .trigger_waiting (trig.waiting),
-    .trigger_edge    (trig.edge_seen),
+    .bar_wait        (bar_wait),
     .bar_arrive      (bar.arrive),
     .bar_mask        (bar.mask),
-    .bar_release     (bar.release_go),
+    .bar_timeout     (bar.timeout),
+    .bar_release     (bar_release),
+    .bar_halt        (bar_member || bar_expiry),
     .bar_failed      (failed),
-    .err_valid       (err_valid),
-    .err_code        (err_code),
+    .err_valid       (err.valid),
+    .err_code        (err.code),
     .late_flag_set   (late_flag_set),
     .invalid_flag_set(invalid_flag_set)
 );

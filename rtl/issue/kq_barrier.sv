@@ -35,6 +35,33 @@ module kq_barrier
   end
 
   // ===========================================================================
+  // Registered arrivals
+  // ===========================================================================
+
+  mask_t                                     arrived;
+  mask_t                                     member_down;
+  mask_t [NumChannels-1:0]                   arrived_mask;
+  logic  [NumChannels-1:0][TimeoutWidth-1:0] arrived_timeout;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrived         <= '0;
+      member_down     <= '0;
+      arrived_mask    <= '0;
+      arrived_timeout <= '0;
+    end else begin
+      arrived     <= arrive;
+      member_down <= failed;
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        if (arrive[channel]) begin
+          arrived_mask[channel]    <= arrive_mask[channel];
+          arrived_timeout[channel] <= arrive_timeout[channel];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Waiting channels
   // ===========================================================================
 
@@ -47,33 +74,33 @@ module kq_barrier
   // Evaluation
   // ===========================================================================
 
-  // Every decision describes the next cycle, because the channels register
-  // their control word. An arrival is announced in the cycle before its BAR
-  // starts, so a barrier whose last member arrives in cycle X is resolved in
-  // X-1 and beats a timeout in X. The outputs are combinational from the
-  // arrivals of the same cycle, which makes this the longest path between
-  // channels.
+  // Every decision here is for the cycle before, in which the registered
+  // arrivals and failure flags were seen at the ports.
   mask_t                                     present;
   mask_t [NumChannels-1:0]                   group;
+  mask_t                                     complete;
+  mask_t                                     expired;
+  mask_t                                     stranded;
 
   always_comb begin
     for (int channel = 0; channel < NumChannels; channel++) begin
-      present[channel] = (waiting[channel] && !failed[channel]) || arrive[channel];
-      group[channel]   = arrive[channel] ? arrive_mask[channel] : waiting_mask[channel];
+      present[channel] = (waiting[channel] && !member_down[channel]) || arrived[channel];
+      group[channel]   = arrived[channel] ? arrived_mask[channel] : waiting_mask[channel];
     end
 
     for (int channel = 0; channel < NumChannels; channel++) begin
-      release_go[channel] = present[channel];
+      complete[channel] = present[channel];
       for (int member = 0; member < NumChannels; member++) begin
         if (group[channel][member] && !(present[member] && (group[member] == group[channel]))) begin
-          release_go[channel] = 1'b0;
+          complete[channel] = 1'b0;
         end
       end
 
       // a failed member outranks a timeout in the same cycle
-      member_failed[channel] = waiting[channel] && ((waiting_mask[channel] & failed) != '0);
-      timed_out[channel] = waiting[channel] && expiring[channel] && !release_go[channel] &&
-          !member_failed[channel];
+      stranded[channel] = (waiting[channel] || arrived[channel]) &&
+          ((group[channel] & member_down) != '0);
+      expired[channel] = waiting[channel] && expiring[channel] && !complete[channel] &&
+          !stranded[channel];
     end
   end
 
@@ -81,7 +108,7 @@ module kq_barrier
   // Arrival flags and timeout counters
   // ===========================================================================
 
-  // remaining = halt cycle minus the current cycle, as in the issue engine
+  // remaining = decision cycle of the timeout minus the current cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       waiting      <= '0;
@@ -90,18 +117,34 @@ module kq_barrier
       expiring     <= '0;
     end else begin
       for (int channel = 0; channel < NumChannels; channel++) begin
-        waiting[channel] <= present[channel] && !release_go[channel] &&
-            !timed_out[channel] && !member_failed[channel];
+        waiting[channel] <= present[channel] && !complete[channel] && !expired[channel] &&
+            !stranded[channel];
 
-        if (arrive[channel]) begin
-          waiting_mask[channel] <= arrive_mask[channel];
-          remaining[channel]    <= arrive_timeout[channel];
-          expiring[channel]     <= (arrive_timeout[channel] == TimeoutWidth'(1));
+        if (arrived[channel]) begin
+          waiting_mask[channel] <= arrived_mask[channel];
+          remaining[channel]    <= arrived_timeout[channel];
+          expiring[channel]     <= (arrived_timeout[channel] == TimeoutWidth'(1));
         end else if (waiting[channel]) begin
           remaining[channel] <= remaining[channel] - 1'b1;
           expiring[channel]  <= (remaining[channel] == TimeoutWidth'(2));
         end
       end
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_go    <= '0;
+      timed_out     <= '0;
+      member_failed <= '0;
+    end else begin
+      release_go    <= complete;
+      timed_out     <= expired;
+      member_failed <= stranded;
     end
   end
 

@@ -7,7 +7,8 @@ module kq_issue_tb;
 
   localparam int Units = 3;
   localparam int ResetCycles = 4;
-  localparam int GoDelay = LStart - LReg - 1;
+  localparam int GoDelay = LStart - LReg - LAnn - 2;
+  localparam int PrimeLead = GoDelay + LAnn + 2;
   localparam int Watchdog = 2_000_000;
   localparam int RandomRuns = 6;
   localparam int LongWait = 70_000;
@@ -183,7 +184,7 @@ module kq_issue_tb;
   err_code_e                      err_code     [Units];
   logic      [ErrDetailWidth-1:0] err_detail   [Units];
   logic      [         Units-1:0] rdo_announce;
-  logic      [         Units-1:0] rdo_start;
+  logic      [         Units-1:0] rdo_cut;
   announce_t                      rdo_fields   [Units];
   logic      [   NumTriggers-1:0] waiting      [Units];
   logic      [         Units-1:0] bar_failed;
@@ -225,7 +226,7 @@ module kq_issue_tb;
 
     assign control[unit]               = ctrl_bus.ctrl;
     assign rdo_announce[unit]          = rdo_bus.announce;
-    assign rdo_start[unit]             = rdo_bus.start;
+    assign rdo_cut[unit]               = rdo_bus.cut;
     assign rdo_fields[unit].cycle      = 0;
     assign rdo_fields[unit].input_sel  = rdo_bus.input_sel;
     assign rdo_fields[unit].result_bit = rdo_bus.result_bit;
@@ -290,7 +291,7 @@ module kq_issue_tb;
   int                          late_at     [Units][$];
   int                          invalid_at  [Units][$];
   announce_t                   announces   [Units][$];
-  int                          rdo_start_at[Units][$];
+  int                          cut_at      [Units][$];
   int                          restart_at  [Units][$];
   int                          swap_at     [Units][$];
 
@@ -321,8 +322,8 @@ module kq_issue_tb;
                                     rdo_fields[unit].result_bit, rdo_fields[unit].disc_set,
                                     rdo_fields[unit].window});
         end
-        if (rdo_start[unit]) begin
-          rdo_start_at[unit].push_back(cycle);
+        if (rdo_cut[unit]) begin
+          cut_at[unit].push_back(cycle);
         end
         if (restart[unit]) begin
           restart_at[unit].push_back(cycle);
@@ -381,7 +382,7 @@ module kq_issue_tb;
   endfunction
 
   function automatic void expect_halt(int unit, int zero, err_code_e code, int address);
-    expect_end(unit, go_at[unit] + 1, zero, zero, CH_HALTED);
+    expect_end(unit, go_at[unit] + LAnn + 2, zero, zero, CH_HALTED);
     expect_value("halt code", unit, halt_code[unit], code);
     expect_value("halt address", unit, halt_addr[unit], address);
     expect_value("pc after halt", unit, pc[unit], address);
@@ -520,7 +521,7 @@ module kq_issue_tb;
       late_at[unit].delete();
       invalid_at[unit].delete();
       announces[unit].delete();
-      rdo_start_at[unit].delete();
+      cut_at[unit].delete();
       restart_at[unit].delete();
       swap_at[unit].delete();
     end
@@ -550,11 +551,19 @@ module kq_issue_tb;
     end
   endfunction
 
-  // prime in P, go in P+GoDelay, first start P+GoDelay+1
+  // prime in P, go in P+GoDelay, first decision one cycle after go and first
+  // start in P+PrimeLead
   function automatic int schedule_start(int unit, int prime_cycle);
     prime_at[unit] = prime_cycle;
     go_at[unit]    = prime_cycle + GoDelay;
-    return go_at[unit] + 1;
+    return prime_cycle + PrimeLead;
+  endfunction
+
+  function automatic void expect_cuts(int unit, int want[$]);
+    expect_value("cut count", unit, cut_at[unit].size(), want.size());
+    for (int index = 0; index < want.size() && index < cut_at[unit].size(); index++) begin
+      expect_value($sformatf("cut %0d cycle", index), unit, cut_at[unit][index], want[index]);
+    end
   endfunction
 
   task automatic run_until(int last);
@@ -594,7 +603,7 @@ module kq_issue_tb;
     random_words[unit]    = words;
     program_bank[unit][0] = words;
     clear_at_go[unit]     = 1'($urandom);
-    void'(schedule_start(unit, first - GoDelay - 1));
+    void'(schedule_start(unit, first - PrimeLead));
     return at;
   endfunction
 
@@ -708,13 +717,11 @@ module kq_issue_tb;
 
     // readout requests
     expect_value("announces", unit, announces[unit].size(), rdo_want.size());
-    expect_value("RDO starts", unit, rdo_start_at[unit].size(), rdo_want.size());
+    expect_cuts(unit, '{});
     foreach (rdo_want[index]) begin
-      if (index < announces[unit].size() && index < rdo_start_at[unit].size()) begin
-        expect_value("announce before start", unit, announces[unit][index].cycle + 1,
-                     rdo_start_at[unit][index]);
+      if (index < announces[unit].size()) begin
         rdo_index = int'(rdo_want[index].pc);
-        expect_value("RDO start cycle", unit, rdo_start_at[unit][index], starts[rdo_index]);
+        expect_value("announce lead", unit, announces[unit][index].cycle + LAnn, starts[rdo_index]);
         expect_value("RDO window", unit, announces[unit][index].window, rdo_want[index].duration);
         expect_value("RDO bit", unit, announces[unit][index].result_bit, rdo_want[index].rdo_bit);
         expect_value("RDO input", unit, announces[unit][index].input_sel,
@@ -775,11 +782,11 @@ module kq_issue_tb;
     reset_bench();
     first = cycle + 20;
     for (int unit = 0; unit < Units; unit++) begin
-      void'(schedule_start(unit, first - GoDelay - 1));
+      void'(schedule_start(unit, first - PrimeLead));
     end
     sync_one   = first + 3;
-    sync_two   = sync_one + 13;
-    sync_three = sync_two + 14;
+    sync_two   = sync_one + 7 + LSync + 2;
+    sync_three = sync_two + 9 + LSync + 1;
 
     // Edges in S + timeout - 1, in S, before S and in S + timeout.
     load(0, 0,
@@ -799,12 +806,13 @@ module kq_issue_tb;
     edge_at[2].push_back(sync_two + 9);
     edge_at[0].push_back(sync_three - 1);
     edge_at[0].push_back(sync_three + 5);
-    edge_at[3].push_back(first + 14);
+    edge_at[3].push_back(first + 10 + LSync);
     edge_at[0].push_back(first);
 
-    run_until(first + 18 + int'(BenchTimeout) + LDrain + 5);
+    run_until(first + 20 + 2 * LSync + int'(BenchTimeout) + LDrain + 5);
 
-    expect_starts(0, '{first, sync_one, sync_one + 11, sync_two, sync_two + 13, sync_three});
+    expect_starts(
+        0, '{first, sync_one, sync_one + 7 + LSync, sync_two, sync_two + 9 + LSync, sync_three});
     expect_halt(0, sync_three + 5, ERR_SYNC_TIMEOUT, 5);
     expect_events(0, '{'{sync_three + 6, ERR_SYNC_TIMEOUT, 16'd5}});
     expect_value("waiting at SYNC start", 0, waiting_at[0][sync_one], 4'b0010);
@@ -812,14 +820,15 @@ module kq_issue_tb;
     expect_value("waiting after the edge", 0, waiting_at[0][sync_one+8], 4'b0000);
     expect_value("waiting in the halt cycle", 0, waiting_at[0][sync_three+5], 4'b0000);
 
-    expect_starts(1, '{first, first + 6, first + 14, first + 18});
-    expect_halt(1, first + 18 + int'(BenchTimeout), ERR_SYNC_TIMEOUT, 3);
-    expect_events(1, '{'{first + 19 + int'(BenchTimeout), ERR_SYNC_TIMEOUT, 16'd3}});
+    expect_starts(1, '{first, first + 6, first + 10 + LSync, first + 10 + 2 * LSync});
+    expect_halt(1, first + 10 + 2 * LSync + int'(BenchTimeout), ERR_SYNC_TIMEOUT, 3);
+    expect_events(1, '{'{first + 11 + 2 * LSync + int'(BenchTimeout), ERR_SYNC_TIMEOUT, 16'd3}});
     expect_value("waiting on the default timeout", 1, waiting_at[1][first+50], 4'b1000);
+    expect_value("not waiting before the SYNC start", 1, waiting_at[1][first+5], 4'b0000);
 
-    expect_starts(2, '{first, first + 4});
-    expect_halt(2, first + 5, ERR_SYNC_TIMEOUT, 1);
-    expect_events(2, '{'{first + 6, ERR_SYNC_TIMEOUT, 16'd1}});
+    expect_starts(2, '{first, first + LSync});
+    expect_halt(2, first + LSync + 1, ERR_SYNC_TIMEOUT, 1);
+    expect_events(2, '{'{first + LSync + 2, ERR_SYNC_TIMEOUT, 16'd1}});
   endtask
 
   // ===========================================================================
@@ -828,11 +837,14 @@ module kq_issue_tb;
 
   task automatic scenario_bar();
     int first;
+    int full;
+    int pair;
+    int paired;
 
     reset_bench();
     first = cycle + 20;
     for (int unit = 0; unit < Units; unit++) begin
-      void'(schedule_start(unit, first - GoDelay - 1));
+      void'(schedule_start(unit, first - PrimeLead));
     end
 
     // Full barrier, a pair inside a wider waiting mask, completion in the
@@ -859,20 +871,24 @@ module kq_issue_tb;
          });
     load(2, 0, '{make(OP_WAIT, 5), make_bar(7, 0), make_bar(7, 0)});
 
-    run_until(first + 70 + LDrain + 5);
+    // last arrivals in first + 10, full + 4 and pair + 7 (the timeout cycle)
+    full   = first + 10 + LBar;
+    pair   = full + 4 + LBar;
+    paired = pair + 7 + LBar;
 
-    expect_starts(0, '{first, first + 2, first + 14, first + 15, first + 22, first + 33});
-    expect_halt(0, first + 64, ERR_BAR_MEMBER_HALTED, 5);
-    expect_events(0, '{'{first + 65, ERR_BAR_MEMBER_HALTED, 16'd5}});
+    run_until(paired + 40 + LDrain + 5);
 
-    expect_starts(1,
-                  '{first, first + 10, first + 14, first + 18, first + 22, first + 29, first + 33});
-    expect_halt(1, first + 63, ERR_ILLEGAL_OPCODE, 7);
-    expect_events(1, '{'{first + 64, ERR_ILLEGAL_OPCODE, 16'd7}});
+    expect_starts(0, '{first, first + 2, full, full + 1, pair, paired});
+    expect_halt(0, paired + 33, ERR_BAR_MEMBER_HALTED, 5);
+    expect_events(0, '{'{paired + 34, ERR_BAR_MEMBER_HALTED, 16'd5}});
 
-    expect_starts(2, '{first, first + 5, first + 14});
-    expect_halt(2, first + 14 + int'(BenchTimeout), ERR_BAR_TIMEOUT, 2);
-    expect_events(2, '{'{first + 15 + int'(BenchTimeout), ERR_BAR_TIMEOUT, 16'd2}});
+    expect_starts(1, '{first, first + 10, full, full + 4, pair, pair + 7, paired});
+    expect_halt(1, paired + 30, ERR_ILLEGAL_OPCODE, 7);
+    expect_events(1, '{'{paired + 31, ERR_ILLEGAL_OPCODE, 16'd7}});
+
+    expect_starts(2, '{first, first + 5, full});
+    expect_halt(2, full + int'(BenchTimeout) + 3, ERR_BAR_TIMEOUT, 2);
+    expect_events(2, '{'{full + int'(BenchTimeout) + 4, ERR_BAR_TIMEOUT, 16'd2}});
   endtask
 
   // ===========================================================================
@@ -885,7 +901,7 @@ module kq_issue_tb;
     reset_bench();
     first = cycle + 20;
     for (int unit = 0; unit < Units; unit++) begin
-      void'(schedule_start(unit, first - GoDelay - 1));
+      void'(schedule_start(unit, first - PrimeLead));
     end
 
     // A member that halted before the BAR started, an illegal instruction and
@@ -899,8 +915,8 @@ module kq_issue_tb;
     run_until(first + 40 + LDrain + 5);
 
     expect_starts(0, '{first, first + 30});
-    expect_halt(0, first + 31, ERR_BAR_MEMBER_HALTED, 1);
-    expect_events(0, '{'{first + 32, ERR_BAR_MEMBER_HALTED, 16'd1}});
+    expect_halt(0, first + 33, ERR_BAR_MEMBER_HALTED, 1);
+    expect_events(0, '{'{first + 34, ERR_BAR_MEMBER_HALTED, 16'd1}});
 
     expect_starts(1, '{first, first + 2});
     expect_halt(1, first + 5, ERR_ILLEGAL_FIELD, 2);
@@ -916,7 +932,7 @@ module kq_issue_tb;
     clear_bench();
     first = cycle + 20;
     for (int unit = 0; unit < Units; unit++) begin
-      void'(schedule_start(unit, first - GoDelay - 1));
+      void'(schedule_start(unit, first - PrimeLead));
     end
     load(0, 0, '{make_bar(3, 1), make(OP_STA, 1)});
     load(1, 0, '{make(OP_STA, 2), make(OP_END, LSwap)});
@@ -924,7 +940,7 @@ module kq_issue_tb;
     stall_index[2]  = 0;
     stall_cycles[2] = 100;
 
-    run_until(first + 2 + LDrain + 5);
+    run_until(first + 6 + LDrain + 5);
 
     expect_value("pc while primed", 1, pc_at[1][first-1], 0);
     expect_value("halt code while primed", 1, halt_code_at[1][first-1], ERR_NONE);
@@ -937,8 +953,8 @@ module kq_issue_tb;
     expect_halt(2, first, ERR_QUEUE_UNDERRUN, 0);
     expect_events(2, '{'{first + 1, ERR_QUEUE_UNDERRUN, 16'd0}});
     expect_starts(0, '{first});
-    expect_halt(0, first + 1, ERR_BAR_TIMEOUT, 0);
-    expect_events(0, '{'{first + 2, ERR_BAR_TIMEOUT, 16'd0}});
+    expect_halt(0, first + 4, ERR_BAR_TIMEOUT, 0);
+    expect_events(0, '{'{first + 5, ERR_BAR_TIMEOUT, 16'd0}});
   endtask
 
   // ===========================================================================
@@ -952,7 +968,7 @@ module kq_issue_tb;
 
     reset_bench();
     first       = cycle + 20;
-    prime_cycle = first - GoDelay - 1;
+    prime_cycle = first - PrimeLead;
 
     // running, primed and idle channels, then a new run of the idle one
     void'(schedule_start(0, prime_cycle));
@@ -971,6 +987,7 @@ module kq_issue_tb;
     expect_starts(0, '{first, first + 1});
     expect_end(0, first, first + 21, first + 21, CH_STOPPED);
     expect_events(0, '{});
+    expect_cuts(0, '{first + 22});
     expect_value("halt code after stop", 0, halt_code[0], ERR_NONE);
     expect_value("failed after stop", 0, bar_failed[0], 1);
 
@@ -979,6 +996,7 @@ module kq_issue_tb;
     expect_end(1, prime_cycle + 4, prime_cycle + 4, prime_cycle + 4, CH_STOPPED);
     expect_value("active after go", 1, ctrl_at[1][first].active, 0);
     expect_events(1, '{});
+    expect_cuts(1, '{prime_cycle + 5});
 
     expect_value("idle before stop", 2, state_at[2][first], CH_IDLE);
     expect_value("stopped at once", 2, state_at[2][first+1], CH_STOPPED);
@@ -987,6 +1005,7 @@ module kq_issue_tb;
     expect_end(2, second, second + 2, second + 3, CH_DONE);
     expect_value("failed after a new START", 2, bar_failed[2], 0);
     expect_events(2, '{});
+    expect_cuts(2, '{});
   endtask
 
   // ===========================================================================
@@ -999,7 +1018,7 @@ module kq_issue_tb;
     reset_bench();
     first = cycle + 20;
     for (int unit = 0; unit < Units; unit++) begin
-      void'(schedule_start(unit, first - GoDelay - 1));
+      void'(schedule_start(unit, first - PrimeLead));
     end
 
     // stop while draining, stop with a halt, and fetch past the end
@@ -1035,7 +1054,7 @@ module kq_issue_tb;
 
     reset_bench();
     first       = cycle + 20;
-    prime_cycle = first - GoDelay - 1;
+    prime_cycle = first - PrimeLead;
     for (int unit = 0; unit < Units; unit++) begin
       void'(schedule_start(unit, prime_cycle));
     end
@@ -1055,8 +1074,8 @@ module kq_issue_tb;
     expect_events(0, '{});
 
     expect_starts(1, '{first, first + 6});
-    expect_halt(1, first + 7, ERR_BAR_MEMBER_HALTED, 1);
-    expect_events(1, '{'{first + 8, ERR_BAR_MEMBER_HALTED, 16'd1}});
+    expect_halt(1, first + 9, ERR_BAR_MEMBER_HALTED, 1);
+    expect_events(1, '{'{first + 10, ERR_BAR_MEMBER_HALTED, 16'd1}});
 
     expect_starts(2, '{});
     expect_value("restart with the stop", 2, restart_at[2].size(), 1);
@@ -1066,7 +1085,7 @@ module kq_issue_tb;
     reset_bench();
     first = cycle + 20;
     for (int unit = 0; unit < Units; unit++) begin
-      void'(schedule_start(unit, first - GoDelay - 1));
+      void'(schedule_start(unit, first - PrimeLead));
     end
     load(0, 0, '{make(OP_STA, 1)});
     load(2, 0, '{make(OP_END, LSwap)});
@@ -1101,11 +1120,11 @@ module kq_issue_tb;
     reset_bench();
     first = cycle + 20;
     for (int unit = 0; unit < Units; unit++) begin
-      void'(schedule_start(unit, first - GoDelay - 1));
+      void'(schedule_start(unit, first - PrimeLead));
     end
 
-    // The instruction due in the stop cycle takes no effect: no RDO request,
-    // no condition event and no swap.
+    // The instruction due in the stop cycle takes no effect: its RDO was
+    // announced and is cut, and there is no condition event and no swap.
     conditional           = make(OP_STA, 1);
     conditional.cond_mode = COND_IF_SET;
     conditional.cond_bit  = 5'd4;
@@ -1123,8 +1142,11 @@ module kq_issue_tb;
 
     expect_starts(0, '{first});
     expect_end(0, first, first + 2, first + 2, CH_STOPPED);
-    expect_value("announces", 0, announces[0].size(), 0);
-    expect_value("RDO starts", 0, rdo_start_at[0].size(), 0);
+    expect_value("announces", 0, announces[0].size(), 1);
+    if (announces[0].size() == 1) begin
+      expect_value("announce cycle", 0, announces[0][0].cycle, first + 2 - LAnn);
+    end
+    expect_cuts(0, '{first + 3});
 
     expect_starts(1, '{first});
     expect_end(1, first, first + 2, first + 2, CH_STOPPED);
@@ -1147,7 +1169,7 @@ module kq_issue_tb;
     reset_bench();
     first = cycle + 20;
     for (int unit = 0; unit < Units; unit++) begin
-      void'(schedule_start(unit, first - GoDelay - 1));
+      void'(schedule_start(unit, first - PrimeLead));
     end
 
     // ready before the END, ready from the END cycle on, ready withdrawn in it
@@ -1164,11 +1186,11 @@ module kq_issue_tb;
     swap_ready_from[2]  = first;
     swap_ready_until[2] = first + 5;
 
-    run_until(first + 13 + LDrain + 5);
+    run_until(first + 7 + LSwap + LDrain + 5);
 
-    expect_starts(0, '{first, first + 2, first + 8, first + 11});
+    expect_starts(0, '{first, first + 2, first + 2 + LSwap, first + 5 + LSwap});
     expect_pcs(0, '{0, 1, 0, 1});
-    expect_end(0, first, first + 13, first + 14, CH_DONE);
+    expect_end(0, first, first + 7 + LSwap, first + 8 + LSwap, CH_DONE);
     expect_value("restarts", 0, restart_at[0].size(), 2);
     expect_value("swap count", 0, swap_at[0].size(), 1);
     if (swap_at[0].size() == 1 && restart_at[0].size() == 2) begin
@@ -1176,8 +1198,8 @@ module kq_issue_tb;
       expect_value("restart cycle", 0, restart_at[0][1], first + 2);
     end
 
-    expect_starts(1, '{first, first + 5, first + 11});
-    expect_end(1, first, first + 12, first + 13, CH_DONE);
+    expect_starts(1, '{first, first + 5, first + 5 + LSwap});
+    expect_end(1, first, first + 6 + LSwap, first + 7 + LSwap, CH_DONE);
     expect_value("swap count", 1, swap_at[1].size(), 1);
 
     expect_starts(2, '{first});
