@@ -359,9 +359,11 @@ drains and ends STOPPED. A channel that is not busy enters STOPPED at once.
 Stop holds no logic in reset, so the channel's registers and program banks
 accept host accesses in the next cycle.
 
-An RDO of a channel that halts or stops in cycle *H* is cut when its pulse has
-not ended by cycle *H*. This includes an RDO that was announced and has not
-started, and its bit is completed invalid as section 5.1 describes.
+When a channel halts or stops in cycle *H*, an RDO that starts in cycle
+*H* + L_ANN or later is never announced. Neither is an RDO that is itself
+illegal or that follows a halting instruction, because the schedule ends at
+that instruction. Announced RDOs that the halt or stop cuts are completed as
+section 5.4 describes.
 
 5 Conditions and the outcome register
 =====================================
