@@ -386,7 +386,9 @@ its pending flag clears. A result is stale when a later RDO owns the bit by the
 result's delivery cycle. A stale result is dropped, so nothing is delivered and
 the bit stays pending for the later RDO, and it is logged (``STALE_RESULT``)
 in its write cycle. A rejected RDO that owns its bit writes it invalid in its
-start cycle, so that result is delivered in cycle *S* + L_DELIVER.
+start cycle, so that result is delivered in cycle *S* + L_DELIVER. Such a
+write is dropped without a log when a later RDO owns the bit by its delivery
+cycle.
 
 The channels decide on the outcome view, a register at the output of the
 measurement unit. In every cycle *t* the view holds exactly the outcome
@@ -673,7 +675,9 @@ The result is written in cycle *W* + L_RESULT - L_DELIVER and can steer an
 instruction that starts in cycle *W* + L_RESULT.
 
 An input is busy from the start cycle of an accepted RDO to the window's last
-cycle *W*. An RDO is rejected when its input is busy in its start cycle or in
+cycle *W*, and its window counts as scheduled or open for the refusal of a
+readout clear (section 4.2) and for the locks of section 9.3 in the same
+cycles. An RDO is rejected when its input is busy in its start cycle or in
 reset in cycle *S* - 2 (``RDO_BUSY``), when a lower channel announces an RDO
 for the same input in the same cycle (``RDO_COLLISION``), or when the input is
 in host-update mode in cycle *S* - 2 (``RDO_UPDATE_MODE``). A collision is
