@@ -26,6 +26,8 @@ module kq_issue_chk
     input logic      [DurationWidth-1:0] head_duration,
     input logic      [ TimeoutWidth-1:0] timeout_value,
     input logic                          kill,
+    input logic                          wait_halt,
+    input logic                          line_busy,
     input logic                          restart,
     input logic                          swap,
     input logic                          swap_ready,
@@ -97,6 +99,10 @@ module kq_issue_chk
   a_bar_resume :
   assert property (bar_release |-> ##(LBar-2) started || !active)
   else $error("kq_issue_chk[%0d]: no start L_BAR after the barrier completed", ChannelIndex);
+
+  a_wait_halt_line_empty :
+  assert property (wait_halt |-> !line_busy)
+  else $error("kq_issue_chk[%0d]: SYNC or BAR halt with words in the line", ChannelIndex);
 
   a_kill_not_take :
   assert property (kill |-> !take)
@@ -315,6 +321,8 @@ bind kq_issue kq_issue_chk #(
     .head_duration   (head.duration),
     .timeout_value   (timeout_value),
     .kill            (kill),
+    .wait_halt       (sync_expiry || bar_member || bar_expiry),
+    .line_busy       (line_busy),
     .restart         (restart),
     .swap            (end_swap),
     .swap_ready      (instr.swap_ready),

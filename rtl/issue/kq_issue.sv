@@ -261,6 +261,7 @@ module kq_issue
   logic bar_expiry;
   logic halt;
   logic kill;
+  logic flush;
 
   // A SYNC counts edges from its start cycle on, although the schedule reached
   // it Lead cycles earlier.
@@ -280,6 +281,22 @@ module kq_issue
                              start.prime);
   assign stop_idle = stop && !busy;
   assign kill = halt || stopping;
+
+  // A SYNC or BAR halt only comes while the line is empty, so the flush leaves
+  // the trigger and barrier inputs out of its wide fan-out.
+  assign flush = word_halt || stopping;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the bound checker reads the line state
+  logic line_busy;
+
+  always_comb begin
+    line_busy = 1'b0;
+    for (int stage = 1; stage <= Stages; stage++) begin
+      line_busy = line_busy || slots[stage].valid;
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Countdown to the next decision
@@ -561,9 +578,9 @@ module kq_issue
 
       // The line is flushed by a halt or stop, so nothing decided after the
       // halt cycle reaches the control word.
-      slots[1] <= kill ? '0 : decided;
+      slots[1] <= flush ? '0 : decided;
       for (int stage = 2; stage <= Stages; stage++) begin
-        slots[stage] <= kill ? '0 : slots[stage-1];
+        slots[stage] <= flush ? '0 : slots[stage-1];
       end
     end
   end
