@@ -892,6 +892,37 @@ module kq_issue_tb;
   endtask
 
   // ===========================================================================
+  // Member failure against a timeout
+  // ===========================================================================
+
+  task automatic scenario_bar_race();
+    int first;
+
+    reset_bench();
+    first = cycle + 20;
+    for (int unit = 0; unit < Units; unit++) begin
+      void'(schedule_start(unit, first - PrimeLead));
+    end
+
+    // Unit 1 halts in A + timeout of unit 0 and in A + timeout + 1 of unit 2.
+    load(0, 0, '{make_bar(3, 10), make(OP_STA, 1)});
+    load(1, 0, '{make(OP_WAIT, 10), make_halt(ERR_ILLEGAL_OPCODE)});
+    load(2, 0, '{make_bar(6, 9), make(OP_STA, 1)});
+
+    run_until(first + 20 + LDrain + 5);
+
+    expect_starts(0, '{first});
+    expect_halt(0, first + 13, ERR_BAR_MEMBER_HALTED, 0);
+    expect_events(0, '{'{first + 14, ERR_BAR_MEMBER_HALTED, 16'd0}});
+
+    expect_halt(1, first + 10, ERR_ILLEGAL_OPCODE, 1);
+
+    expect_starts(2, '{first});
+    expect_halt(2, first + 12, ERR_BAR_TIMEOUT, 0);
+    expect_events(2, '{'{first + 13, ERR_BAR_TIMEOUT, 16'd0}});
+  endtask
+
+  // ===========================================================================
   // Halts
   // ===========================================================================
 
@@ -1160,6 +1191,42 @@ module kq_issue_tb;
   endtask
 
   // ===========================================================================
+  // Announcements around a stop
+  // ===========================================================================
+
+  task automatic scenario_stop_announce();
+    int first;
+
+    reset_bench();
+    first = cycle + 20;
+    for (int unit = 0; unit < 2; unit++) begin
+      void'(schedule_start(unit, first - PrimeLead));
+    end
+
+    // Both units stop in H = first + 2. The RDO starting in H + 2 is announced
+    // and cut, and the one starting in H + 3 is never announced.
+    load(0, 0, '{make(OP_WAIT, 4), make(OP_RDO, 5), make(OP_STA, 1)});
+    load(1, 0, '{make(OP_WAIT, 5), make(OP_RDO, 5), make(OP_STA, 1)});
+    stop_at[0].push_back(first + 1);
+    stop_at[1].push_back(first + 1);
+
+    run_until(first + 3 + LDrain + 5);
+
+    expect_starts(0, '{first});
+    expect_end(0, first, first + 2, first + 2, CH_STOPPED);
+    expect_value("announces", 0, announces[0].size(), 1);
+    if (announces[0].size() == 1) begin
+      expect_value("announce cycle", 0, announces[0][0].cycle, first + 4 - LAnn);
+    end
+    expect_cuts(0, '{first + 3});
+
+    expect_starts(1, '{first});
+    expect_end(1, first, first + 2, first + 2, CH_STOPPED);
+    expect_value("announces", 1, announces[1].size(), 0);
+    expect_cuts(1, '{first + 3});
+  endtask
+
+  // ===========================================================================
   // END and bank swap
   // ===========================================================================
 
@@ -1220,11 +1287,13 @@ module kq_issue_tb;
 
     scenario_sync();
     scenario_bar();
+    scenario_bar_race();
     scenario_halts();
     scenario_stop();
     scenario_final();
     scenario_corners();
     scenario_stop_at_start();
+    scenario_stop_announce();
     scenario_swap();
     for (int run = 0; run < RandomRuns; run++) begin
       random_programs(run);
