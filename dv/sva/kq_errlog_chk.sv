@@ -4,25 +4,27 @@
 
 module kq_errlog_chk
   import kq_pkg::*;
-(
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic [NumErrSources-1:0] event_valid,
-    input logic [NumErrSources-1:0] occupied,
-    input logic [NumErrSources-1:0] take,
-    input logic [NumErrSources-1:0] drop,
-    input logic [NumErrSources-1:0] grant,
-    input logic [NumErrSources-1:0] drop_last,
-    input logic                     log_push,
-    input logic                     log_full,
-    input logic                     log_pop,
-    input logic                     log_empty,
-    input logic                     drops_clear,
-    input logic [ RegDataWidth-1:0] drops
+#(
+    parameter int NumLanes = 2 * NumChannels + NumTriggers + 2 * NumInputs + 4
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [    NumLanes-1:0] event_valid,
+    input logic [    NumLanes-1:0] occupied,
+    input logic [    NumLanes-1:0] take,
+    input logic [    NumLanes-1:0] drop,
+    input logic [    NumLanes-1:0] grant,
+    input logic [    NumLanes-1:0] drop_last,
+    input logic                    log_push,
+    input logic                    log_full,
+    input logic                    log_pop,
+    input logic                    log_empty,
+    input logic                    drops_clear,
+    input logic [RegDataWidth-1:0] drops
 );
 
   localparam logic [RegDataWidth-1:0] DropsMax = '1;
-  localparam int DropsAddWidth = $clog2(NumErrSources + 1);
+  localparam int DropsAddWidth = $clog2(NumLanes + 1);
 
   logic [DropsAddWidth-1:0] drop_count;
   logic [   RegDataWidth:0] drops_sum;
@@ -65,6 +67,14 @@ module kq_errlog_chk
   assert property ((event_valid & ~(take ^ drop)) == '0)
   else $error("kq_errlog_chk: event neither slotted nor dropped");
 
+  a_take_only_events :
+  assert property (((take | drop) & ~event_valid) == '0)
+  else $error("kq_errlog_chk: slot taken or drop counted without an event");
+
+  a_slot_kept :
+  assert property (1'b1 |=> ($past(occupied & ~grant) & ~occupied) == '0)
+  else $error("kq_errlog_chk: pending record lost without a grant");
+
   a_drop_registered :
   assert property (1'b1 |=> drop_last == $past(drop))
   else $error("kq_errlog_chk: drop not passed to the counter");
@@ -83,7 +93,9 @@ module kq_errlog_chk
 
 endmodule
 
-bind kq_errlog kq_errlog_chk u_kq_errlog_chk (
+bind kq_errlog kq_errlog_chk #(
+    .NumLanes(NumLanes)
+) u_kq_errlog_chk (
     .clk        (clk),
     .rst_n      (rst_n),
     .event_valid(event_valid),

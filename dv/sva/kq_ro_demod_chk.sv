@@ -15,7 +15,7 @@ module kq_ro_demod_chk
     input logic [ResultBitWidth-1:0] result_bit,
     input logic [      TagWidth-1:0] tag,
     input logic                      busy_next,
-    input logic                      update_exposed,
+    input logic                      busy_ahead,
     input logic                      reset_exposed,
     input logic                      window_open,
 
@@ -29,6 +29,7 @@ module kq_ro_demod_chk
     input logic                    update_mode,
     input logic                    in_reset,
     input logic                    readout_reset,
+    input logic                    window_end,
 
     // register window
     input logic      reg_decoded,
@@ -56,7 +57,8 @@ module kq_ro_demod_chk
 
     // error events
     input logic err_valid,
-    input logic clear_in_window
+    input logic clear_in_window,
+    input logic force_end
 );
 
   localparam int ResultDelay = LResult - LDeliver;
@@ -76,7 +78,8 @@ module kq_ro_demod_chk
   // ===========================================================================
 
   // A window accepted in S covers S to W = S + RO_DELAY + window - 1, and a
-  // readout reset seen in cycle C+2 ends it in C+3 at the latest. Its result
+  // readout reset seen in cycle C+2, or a cut from the measurement unit in
+  // C+2, ends it in C+3 at the latest. Its result
   // is due in the window's last cycle plus eight.
   cycle_t                      now_q;
   logic                        open_q;
@@ -101,8 +104,8 @@ module kq_ro_demod_chk
   assign accept = start && !busy_next_q;
   assign end_start = now_q + cycle_t'(ro_delay) + ((window == '0) ? cycle_t'(0) :
       cycle_t'(window) - 1);
-  assign end_accept = (readout_reset && end_start > now_q + 1) ? now_q + 1 : end_start;
-  assign end_now = (readout_reset && end_q > now_q + 1) ? now_q + 1 : end_q;
+  assign end_accept = (window_end && end_start > now_q + 1) ? now_q + 1 : end_start;
+  assign end_now = (window_end && end_q > now_q + 1) ? now_q + 1 : end_q;
   assign closing = open_q && (end_now == now_q);
   assign model_busy_next = accept || (open_q && end_now > now_q);
   assign due_now = (count_q != '0) && (due_q[0] == now_q);
@@ -151,9 +154,19 @@ module kq_ro_demod_chk
   assert property (start |-> !busy_next_q)
   else $error("kq_ro_demod_chk: a window started while another was scheduled or open");
 
+  // Host-update mode entered after the arbitration in S-3 is allowed, and
+  // the window then gives an invalid shot.
   a_start_allowed :
-  assert property (start |-> !$past(update_exposed) && !$past(reset_exposed))
-  else $error("kq_ro_demod_chk: a window started in host-update mode or readout reset");
+  assert property (start |-> !$past(reset_exposed))
+  else $error("kq_ro_demod_chk: a window started in readout reset");
+
+  a_busy_ahead :
+  assert property (busy_ahead |-> open_q && end_q >= now_q + 3)
+  else $error("kq_ro_demod_chk: busy three cycles ahead without a window that long");
+
+  a_busy_ahead_covers :
+  assert property (open_q && !window_end && end_q >= now_q + 3 |-> busy_ahead)
+  else $error("kq_ro_demod_chk: window reaching three cycles ahead not shown as busy");
 
   a_busy_next :
   assert property (busy_next == model_busy_next)
@@ -238,8 +251,12 @@ module kq_ro_demod_chk
   else $error("kq_ro_demod_chk: reset without a command");
 
   a_error_event :
-  assert property (err_valid == $past(clear_in_window))
-  else $error("kq_ro_demod_chk: clear in a window not logged in the next cycle");
+  assert property (err_valid == $past(clear_in_window || force_end))
+  else $error("kq_ro_demod_chk: clear or cut window not logged in the next cycle");
+
+  a_one_event :
+  assert property (!(clear_in_window && force_end))
+  else $error("kq_ro_demod_chk: clear and cut logged for one window in one cycle");
 
 endmodule
 
@@ -250,8 +267,8 @@ bind kq_ro_demod kq_ro_demod_chk u_kq_ro_demod_chk (
     .window         (window.window),
     .result_bit     (window.result_bit),
     .tag            (window.tag),
-    .busy_next      (window.busy_next),
-    .update_exposed (window.update_mode),
+    .busy_next      (busy_next),
+    .busy_ahead     (window.busy_ahead),
     .reset_exposed  (window.in_reset),
     .window_open    (window_open),
     .result_valid   (result.valid),
@@ -261,6 +278,7 @@ bind kq_ro_demod kq_ro_demod_chk u_kq_ro_demod_chk (
     .update_mode    (update_mode),
     .in_reset       (in_reset),
     .readout_reset  (readout_reset),
+    .window_end     (window_end),
     .reg_decoded    (u_regs.decoded),
     .reg_write      (regs.write),
     .reg_setting    (u_regs.setting),
@@ -282,5 +300,6 @@ bind kq_ro_demod kq_ro_demod_chk u_kq_ro_demod_chk (
     .next_valid     (u_weight_mem.next_valid_q),
     .pending        (u_weight_mem.pending_q),
     .err_valid      (err.valid),
-    .clear_in_window(clear_in_window)
+    .clear_in_window(clear_in_window),
+    .force_end      (force_end)
 );

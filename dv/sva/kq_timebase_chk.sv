@@ -102,15 +102,27 @@ module kq_timebase_chk
   // Readout clear
   // ===========================================================================
 
+  // The clear fires in S0-1, L_ANN+1 cycles after go, and a reset in between
+  // drops it.
+  int unsigned run_cycles;
+
+  always_ff @(posedge clk) begin
+    run_cycles <= !rst_n ? 0 : (run_cycles > LAnn + 1) ? run_cycles : run_cycles + 1;
+  end
+
   a_ro_clear_with_go :
-  assert property (ro_clear != '0 |-> go != '0)
+  assert property (ro_clear != '0 |-> $past(go, LAnn + 1) != '0)
   else $error("kq_timebase_chk: readout clear %b without go", ro_clear);
 
   a_ro_clear_mask :
-  assert property (ro_clear == go_ro_clear)
+  assert property (run_cycles > LAnn + 1 |-> ro_clear == $past(go_ro_clear, LAnn + 1))
   else
     $error(
-        "kq_timebase_chk: readout clear %b, the started commands name %b", ro_clear, go_ro_clear
+        "kq_timebase_chk: readout clear %b, the started commands name %b",
+        ro_clear,
+        $past(
+            go_ro_clear, LAnn + 1
+        )
     );
 
   // ===========================================================================

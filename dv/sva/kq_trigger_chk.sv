@@ -13,7 +13,7 @@ module kq_trigger_chk
     input logic [NumTriggers-1:0] glitch,
     input logic [NumTriggers-1:0] waiting,
     input logic [            7:0] width    [NumTriggers],
-    input logic                   err_valid
+    input logic [NumTriggers-1:0] err_valid
 );
 
   localparam int RunWidth = 9;
@@ -22,13 +22,18 @@ module kq_trigger_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); a_glitch_logged :
-  assert property (|glitch |=> err_valid)
-  else $error("kq_trigger_chk: glitch not logged");
+  default disable iff (!rst_n);
 
-  a_event_from_glitch :
-  assert property (err_valid |-> $past(|glitch))
-  else $error("kq_trigger_chk: event without a glitch");
+  // Each trigger logs on its own lane, one cycle after its glitch.
+  logic [NumTriggers-1:0] glitch_last;
+
+  always_ff @(posedge clk) begin
+    glitch_last <= rst_n ? glitch : '0;
+  end
+
+  a_glitch_logged :
+  assert property (err_valid == glitch_last)
+  else $error("kq_trigger_chk: glitch events %b, glitches %b", err_valid, glitch_last);
 
   // Previous-cycle values are kept in flops because $past inside this generate
   // loop reads the wrong instance in Verilator 5.052.
@@ -97,5 +102,5 @@ bind kq_trigger kq_trigger_chk u_kq_trigger_chk (
     .glitch   (glitch),
     .waiting  (waiting),
     .width    (width),
-    .err_valid(err.valid)
+    .err_valid({err[3].valid, err[2].valid, err[1].valid, err[0].valid})
 );

@@ -189,6 +189,7 @@ package kq_pkg;
     ERR_RDO_COLLISION      = 8'h14,
     ERR_RDO_UPDATE_MODE    = 8'h15,
     ERR_RO_CLEAR_IN_WINDOW = 8'h16,
+    ERR_RDO_CUT            = 8'h17,
     ERR_TRIGGER_GLITCH     = 8'h18,
     ERR_START_TIME         = 8'h20,
     ERR_START_BUSY         = 8'h21,

@@ -12,8 +12,11 @@ interface kq_window_if;
   logic [   WindowWidth-1:0] window;
   logic [      TagWidth-1:0] tag;
 
+  // ends the scheduled or open window, as a readout reset does
+  logic                      cut;
+
   // input state, from the demodulator
-  logic                      busy_next;
+  logic                      busy_ahead;
   logic                      update_mode;
   logic                      in_reset;
 
@@ -23,7 +26,8 @@ interface kq_window_if;
       output disc_set,
       output window,
       output tag,
-      input busy_next,
+      output cut,
+      input busy_ahead,
       input update_mode,
       input in_reset
   );
@@ -33,7 +37,8 @@ interface kq_window_if;
       input disc_set,
       input window,
       input tag,
-      output busy_next,
+      input cut,
+      output busy_ahead,
       output update_mode,
       output in_reset
   );

@@ -8,13 +8,14 @@ module kq_meas
     input logic              clk,
     input logic              rst_n,
           kq_reg_if.slave    regs,
-          kq_rdo_if.sink     rdo    [NumChannels],
-          kq_window_if.meas  windows[  NumInputs],
-          kq_result_if.sink  results[  NumInputs],
+          kq_rdo_if.sink     rdo    [            NumChannels],
+          kq_window_if.meas  windows[              NumInputs],
+          kq_result_if.sink  results[              NumInputs],
           kq_outcome_if.meas outcome,
-          kq_err_if.source   err
+          kq_err_if.source   err    [NumChannels + NumInputs]
 );
 
+  localparam int StaleLane = NumChannels;
   localparam int CountWidth = RegDataWidth;
   localparam int EventCountWidth = $clog2(NumChannels + 1);
 
@@ -38,7 +39,7 @@ module kq_meas
   localparam logic [CountWidth-1:0] CountMax = '1;
 
   // ===========================================================================
-  // Requests, input state and results
+  // Announcements, input state and results
   // ===========================================================================
 
   logic [   NumChannels-1:0] announce;
@@ -46,8 +47,9 @@ module kq_meas
   logic [ResultBitWidth-1:0] request_bit    [NumChannels];
   logic [  DiscSetWidth-1:0] request_disc   [NumChannels];
   logic [   WindowWidth-1:0] request_window [NumChannels];
+  logic [   NumChannels-1:0] cut;
 
-  logic [     NumInputs-1:0] busy_next;
+  logic [     NumInputs-1:0] busy_ahead;
   logic [     NumInputs-1:0] update_mode;
   logic [     NumInputs-1:0] in_reset;
 
@@ -63,10 +65,11 @@ module kq_meas
     assign request_bit[c]    = rdo[c].result_bit;
     assign request_disc[c]   = rdo[c].disc_set;
     assign request_window[c] = rdo[c].window;
+    assign cut[c]            = rdo[c].cut;
   end
 
   for (genvar i = 0; i < NumInputs; i++) begin : g_input
-    assign busy_next[i]      = windows[i].busy_next;
+    assign busy_ahead[i]     = windows[i].busy_ahead;
     assign update_mode[i]    = windows[i].update_mode;
     assign in_reset[i]       = windows[i].in_reset;
     assign result_valid[i]   = results[i].valid;
@@ -76,38 +79,36 @@ module kq_meas
     assign result_tag[i]     = results[i].tag;
   end
 
-  // The sums belong to the statistics and capture, and the start markers repeat
-  // the announce one cycle later. Window matching is done by the crossbar and
-  // WSTRB errors by the host port.
+  // The sums belong to the statistics and capture. Window matching is done by
+  // the crossbar and WSTRB errors by the host port.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NumChannels-1:0] start_marker;
-  logic [  NumInputs-1:0] sum_parity;
-  logic                   unused_signals;
+  logic [NumInputs-1:0] sum_parity;
+  logic                 unused_signals;
 
-  for (genvar c = 0; c < NumChannels; c++) begin : g_marker
-    assign start_marker[c] = rdo[c].start;
-  end
   for (genvar i = 0; i < NumInputs; i++) begin : g_sum
     assign sum_parity[i] = ^{results[i].sum_i, results[i].sum_q};
   end
-  assign unused_signals = ^{start_marker, sum_parity, regs.addr, regs.wstrb};
+  assign unused_signals = ^{sum_parity, regs.addr, regs.wstrb};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
-  // Arbitration
+  // Arbitration and schedule
   // ===========================================================================
 
-  logic      [ NumResultBits-1:0] own_next;
-  logic      [ NumResultBits-1:0] refuse_next;
+  logic      [ NumResultBits-1:0] own_ahead;
+  logic      [ NumResultBits-1:0] own_soon;
+  logic      [ NumResultBits-1:0] refuse;
   logic      [      TagWidth-1:0] tag          [NumResultBits];
   logic      [     NumInputs-1:0] window_start;
   logic      [ResultBitWidth-1:0] window_bit   [    NumInputs];
   logic      [  DiscSetWidth-1:0] window_disc  [    NumInputs];
   logic      [   WindowWidth-1:0] window_length[    NumInputs];
   logic      [      TagWidth-1:0] window_tag   [    NumInputs];
+  logic      [     NumInputs-1:0] window_cut;
   logic      [   NumChannels-1:0] rejected;
-  err_code_e                      reject_code  [  NumChannels];
-  logic      [ResultBitWidth-1:0] reject_bit   [  NumChannels];
+  logic      [   NumChannels-1:0] event_valid;
+  err_code_e                      event_code   [  NumChannels];
+  logic      [ResultBitWidth-1:0] event_bit    [  NumChannels];
 
   kq_rdo_arb u_rdo_arb (
       .clk         (clk),
@@ -117,20 +118,24 @@ module kq_meas
       .result_bit  (request_bit),
       .disc_set    (request_disc),
       .window      (request_window),
-      .busy_next   (busy_next),
+      .cut         (cut),
+      .busy_ahead  (busy_ahead),
       .update_mode (update_mode),
       .in_reset    (in_reset),
       .tag         (tag),
-      .own_next    (own_next),
-      .refuse_next (refuse_next),
+      .own_ahead   (own_ahead),
+      .own_soon    (own_soon),
       .start       (window_start),
       .start_bit   (window_bit),
       .start_disc  (window_disc),
       .start_window(window_length),
       .start_tag   (window_tag),
+      .cut_window  (window_cut),
+      .refuse      (refuse),
       .rejected    (rejected),
-      .reject_code (reject_code),
-      .reject_bit  (reject_bit)
+      .event_valid (event_valid),
+      .event_code  (event_code),
+      .event_bit   (event_bit)
   );
 
   for (genvar i = 0; i < NumInputs; i++) begin : g_window
@@ -139,28 +144,27 @@ module kq_meas
     assign windows[i].disc_set   = window_disc[i];
     assign windows[i].window     = window_length[i];
     assign windows[i].tag        = window_tag[i];
+    assign windows[i].cut        = window_cut[i];
   end
 
   // ===========================================================================
-  // Outcome register
+  // Outcome register and view
   // ===========================================================================
 
-  logic [     NumInputs-1:0] stale;
-  logic [ResultBitWidth-1:0] stale_bit     [NumInputs];
-  logic [ NumResultBits-1:0] valid;
-  logic [ NumResultBits-1:0] value;
-  logic [ NumResultBits-1:0] invalid;
-  logic [ NumResultBits-1:0] pending;
-  logic [ NumResultBits-1:0] default_value;
-  logic [ NumResultBits-1:0] default_next;
+  logic [NumInputs-1:0] stale;
+  logic [NumResultBits-1:0] valid;
+  logic [NumResultBits-1:0] value;
+  logic [NumResultBits-1:0] invalid;
+  logic [NumResultBits-1:0] pending;
+  logic [NumResultBits-1:0] default_value;
+  logic [NumResultBits-1:0] default_next;
 
-  // The channels see the next state, because a decision for start cycle S is
-  // made in S-1. The host views show the current state.
   kq_outcome u_outcome (
       .clk           (clk),
       .rst_n         (rst_n),
-      .own_next      (own_next),
-      .refuse_next   (refuse_next),
+      .own_ahead     (own_ahead),
+      .own_soon      (own_soon),
+      .refuse        (refuse),
       .result_valid  (result_valid),
       .result_bit    (result_bit),
       .result_value  (result_value),
@@ -168,16 +172,15 @@ module kq_meas
       .result_tag    (result_tag),
       .tag           (tag),
       .stale         (stale),
-      .stale_bit     (stale_bit),
+      .view_valid    (outcome.valid),
+      .view_value    (outcome.value),
+      .view_invalid  (outcome.invalid),
+      .view_pending  (outcome.pending),
+      .view_delivered(outcome.delivered),
       .valid         (valid),
       .value         (value),
       .invalid       (invalid),
-      .pending       (pending),
-      .valid_next    (outcome.valid),
-      .value_next    (outcome.value),
-      .invalid_next  (outcome.invalid),
-      .pending_next  (outcome.pending),
-      .delivered_next(outcome.delivered)
+      .pending       (pending)
   );
 
   assign outcome.default_value = default_next;
@@ -265,46 +268,38 @@ module kq_meas
   endfunction
 
   // ===========================================================================
-  // Error events
+  // Error lanes
   // ===========================================================================
 
-  logic                           event_valid;
-  err_code_e                      event_code;
-  logic      [ResultBitWidth-1:0] event_bit;
-
-  // Only one event fits the source per cycle. Rejections go first, lowest
-  // channel first, then stale results, lower input first. The counters still
-  // see every event.
-  always_comb begin
-    event_valid = 1'b0;
-    event_code  = ERR_NONE;
-    event_bit   = '0;
-    for (int c = 0; c < NumChannels; c++) begin
-      if (rejected[c] && !event_valid) begin
-        event_valid = 1'b1;
-        event_code  = reject_code[c];
-        event_bit   = reject_bit[c];
-      end
-    end
-    for (int i = 0; i < NumInputs; i++) begin
-      if (stale[i] && !event_valid) begin
-        event_valid = 1'b1;
-        event_code  = ERR_STALE_RESULT;
-        event_bit   = stale_bit[i];
+  // Each channel has its own lane for rejected and cancelled RDOs, and each
+  // input one for stale results, so events of one cycle never displace each
+  // other.
+  for (genvar c = 0; c < NumChannels; c++) begin : g_channel_lane
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        err[c].valid  <= 1'b0;
+        err[c].code   <= ERR_NONE;
+        err[c].detail <= '0;
+      end else begin
+        err[c].valid  <= event_valid[c];
+        err[c].code   <= event_code[c];
+        err[c].detail <= ErrDetailWidth'(event_bit[c]);
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err.valid  <= 1'b0;
-      err.code   <= ERR_NONE;
-      err.detail <= '0;
-    end else begin
-      err.valid  <= event_valid;
-      err.code   <= event_code;
-      err.detail <= ErrDetailWidth'(event_bit);
+  for (genvar i = 0; i < NumInputs; i++) begin : g_stale_lane
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        err[StaleLane+i].valid  <= 1'b0;
+        err[StaleLane+i].detail <= '0;
+      end else begin
+        err[StaleLane+i].valid  <= stale[i];
+        err[StaleLane+i].detail <= ErrDetailWidth'(result_bit[i]);
+      end
     end
+
+    assign err[StaleLane+i].code = ERR_STALE_RESULT;
   end
 
 endmodule

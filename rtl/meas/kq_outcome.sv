@@ -1,5 +1,5 @@
 // =============================================================================
-// kq_outcome.sv : outcome register with tags and delivery delay
+// kq_outcome.sv : outcome register, one cycle ahead, with tags
 // =============================================================================
 
 module kq_outcome
@@ -8,9 +8,10 @@ module kq_outcome
     input logic clk,
     input logic rst_n,
 
-    // ownership from the arbiter, one cycle ahead of the start
-    input logic [NumResultBits-1:0] own_next,
-    input logic [NumResultBits-1:0] refuse_next,
+    // owners of RDOs starting in t+2 and t+1, invalid writes of cycle t
+    input logic [NumResultBits-1:0] own_ahead,
+    input logic [NumResultBits-1:0] own_soon,
+    input logic [NumResultBits-1:0] refuse,
 
     // results, in the write cycle
     input logic [     NumInputs-1:0] result_valid,
@@ -19,53 +20,51 @@ module kq_outcome
     input logic [     NumInputs-1:0] result_invalid,
     input logic [      TagWidth-1:0] result_tag    [NumInputs],
 
-    output logic [TagWidth-1:0] tag[NumResultBits],
+    output logic [ TagWidth-1:0] tag  [NumResultBits],
     output logic [NumInputs-1:0] stale,
-    output logic [ResultBitWidth-1:0] stale_bit[NumInputs],
 
-    // register state, for the host views
+    // outcome register of the next cycle, for the channels
+    output logic [NumResultBits-1:0] view_valid,
+    output logic [NumResultBits-1:0] view_value,
+    output logic [NumResultBits-1:0] view_invalid,
+    output logic [NumResultBits-1:0] view_pending,
+    output logic [NumResultBits-1:0] view_delivered,
+
+    // outcome register, for the host
     output logic [NumResultBits-1:0] valid,
     output logic [NumResultBits-1:0] value,
     output logic [NumResultBits-1:0] invalid,
-    output logic [NumResultBits-1:0] pending,
-
-    // state of the next cycle, for the channels
-    output logic [NumResultBits-1:0] valid_next,
-    output logic [NumResultBits-1:0] value_next,
-    output logic [NumResultBits-1:0] invalid_next,
-    output logic [NumResultBits-1:0] pending_next,
-    output logic [NumResultBits-1:0] delivered_next
+    output logic [NumResultBits-1:0] pending
 );
 
-  // The write stage and the outcome flops make the delivery delay.
+  // A write in cycle t reaches the view at the end of t and the register one
+  // cycle later, which makes the delivery delay.
   if (LDeliver != 2) begin : g_deliver_check
     $error("kq_outcome: built for a delivery delay of 2 cycles, not %0d", LDeliver);
   end
-
-  logic [ NumResultBits-1:0] own_start;
-  logic [ NumResultBits-1:0] refuse;
 
   // ===========================================================================
   // Write
   // ===========================================================================
 
-  logic [     NumInputs-1:0] current;
-  logic [ResultBitWidth-1:0] take_bit_q    [NumInputs];
-  logic [     NumInputs-1:0] cancel;
-  logic [     NumInputs-1:0] take;
-  logic [ NumResultBits-1:0] write;
-  logic [ NumResultBits-1:0] write_value;
-  logic [ NumResultBits-1:0] write_invalid;
+  logic [    NumInputs-1:0] current;
+  logic [    NumInputs-1:0] take;
+  logic [NumResultBits-1:0] later_owner;
+  logic [NumResultBits-1:0] write;
+  logic [NumResultBits-1:0] write_value;
+  logic [NumResultBits-1:0] write_invalid;
+  logic [NumResultBits-1:0] deliver;
 
-  // A result counts only while its bit is pending under the same tag. An RDO
-  // that takes the bit before the delivery makes the result stale as well, so
-  // the tag is checked again in the write stage below.
+  // Any RDO that owns the bit by the delivery cycle makes the write stale.
+  // The tags of the view already count owners up to t+1.
+  assign later_owner = own_soon | own_ahead;
+
   for (genvar i = 0; i < NumInputs; i++) begin : g_input
-    assign current[i] = result_valid[i] && pending[result_bit[i]] &&
-        (result_tag[i] == tag[result_bit[i]]) && !own_next[result_bit[i]];
+    assign current[i] = result_valid[i] && view_pending[result_bit[i]] &&
+        (result_tag[i] == tag[result_bit[i]]) && !later_owner[result_bit[i]];
   end
 
-  // A refused RDO started this cycle and holds the newest tag, so it writes
+  // An invalid write from the start cycle holds the newest tag, so it goes
   // first. Two results on one bit can only meet after a tag wrap, and then
   // the lower input is kept.
   always_comb begin
@@ -82,69 +81,38 @@ module kq_outcome
     end
   end
 
-  assign stale = (result_valid & ~take) | cancel;
-
-  // A result dropped in the write cycle wins the log over a delivery
-  // cancelled in the same cycle, and the counters see both.
-  for (genvar i = 0; i < NumInputs; i++) begin : g_stale_bit
-    assign stale_bit[i] = (result_valid[i] && !take[i]) ? result_bit[i] : take_bit_q[i];
-  end
+  assign stale   = result_valid & ~take;
+  assign deliver = write & ~later_owner;
 
   // ===========================================================================
-  // Tags and write stage
+  // View and tags
   // ===========================================================================
-
-  logic [NumResultBits-1:0] written;
-  logic [NumResultBits-1:0] written_value;
-  logic [NumResultBits-1:0] written_invalid;
-  logic [NumResultBits-1:0] delivered;
-  logic [    NumInputs-1:0] take_q;
-
-  // recheck in the write stage
-  for (genvar i = 0; i < NumInputs; i++) begin : g_cancel
-    assign cancel[i] = take_q[i] && own_next[take_bit_q[i]];
-  end
-
-  assign delivered = written & ~own_next;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      own_start       <= '0;
-      refuse          <= '0;
-      take_q          <= '0;
-      written         <= '0;
-      written_value   <= '0;
-      written_invalid <= '0;
+      view_valid     <= '0;
+      view_value     <= '0;
+      view_invalid   <= '0;
+      view_pending   <= '0;
+      view_delivered <= '0;
       for (int b = 0; b < NumResultBits; b++) begin
         tag[b] <= '0;
       end
     end else begin
-      own_start       <= own_next;
-      refuse          <= refuse_next;
-      written         <= write;
-      written_value   <= write_value;
-      written_invalid <= write_invalid;
-      take_q          <= take;
-      for (int i = 0; i < NumInputs; i++) begin
-        take_bit_q[i] <= result_bit[i];
-      end
+      view_valid     <= view_valid | deliver;
+      view_value     <= (view_value & ~deliver) | (write_value & deliver);
+      view_invalid   <= (view_invalid & ~deliver) | (write_invalid & deliver);
+      view_pending   <= own_ahead | (view_pending & ~deliver);
+      view_delivered <= deliver;
       for (int b = 0; b < NumResultBits; b++) begin
-        tag[b] <= tag[b] + TagWidth'(own_next[b]);
+        tag[b] <= tag[b] + TagWidth'(own_ahead[b]);
       end
     end
   end
 
   // ===========================================================================
-  // Delivery
+  // Register
   // ===========================================================================
-
-  // A delivery leaves the bit pending when a later RDO took it after the
-  // write, because that RDO's window is still open.
-  assign valid_next     = valid | delivered;
-  assign value_next     = (value & ~delivered) | (written_value & delivered);
-  assign invalid_next   = (invalid & ~delivered) | (written_invalid & delivered);
-  assign pending_next   = own_next | (pending & ~(delivered & ~own_start));
-  assign delivered_next = delivered;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -153,10 +121,10 @@ module kq_outcome
       invalid <= '0;
       pending <= '0;
     end else begin
-      valid   <= valid_next;
-      value   <= value_next;
-      invalid <= invalid_next;
-      pending <= pending_next;
+      valid   <= view_valid;
+      value   <= view_value;
+      invalid <= view_invalid;
+      pending <= view_pending;
     end
   end
 

@@ -8,7 +8,14 @@ module kq_errlog
     input  logic             clk,
     input  logic             rst_n,
     input  time_t            now,
-           kq_err_if.log     sources          [NumErrSources],
+           kq_err_if.log     channels         [            NumChannels],
+           kq_err_if.log     timebase,
+           kq_err_if.log     triggers         [            NumTriggers],
+           kq_err_if.log     host_reg,
+           kq_err_if.log     host_mem,
+           kq_err_if.log     readout          [              NumInputs],
+           kq_err_if.log     meas             [NumChannels + NumInputs],
+           kq_err_if.log     capture,
            kq_reg_if.slave   regs,
            kq_run_if.monitor run,
     input  logic             capture_threshold,
@@ -17,11 +24,27 @@ module kq_errlog
     output logic             irq_o
 );
 
+  // ===========================================================================
+  // Lanes
+  // ===========================================================================
+
+  localparam int NumMeasLanes = NumChannels + NumInputs;
+  localparam int LaneChannel = 0;
+  localparam int LaneTimebase = LaneChannel + NumChannels;
+  localparam int LaneTrigger = LaneTimebase + 1;
+  localparam int LaneHostReg = LaneTrigger + NumTriggers;
+  localparam int LaneHostMem = LaneHostReg + 1;
+  localparam int LaneReadout = LaneHostMem + 1;
+  localparam int LaneMeas = LaneReadout + NumInputs;
+  localparam int LaneCapture = LaneMeas + NumMeasLanes;
+  localparam int NumLanes = LaneCapture + 1;
+
   localparam int SourceWidth = $clog2(NumErrSources);
+  localparam int LaneWidth = $clog2(NumLanes);
   localparam int LogDepth = 16;
   localparam int LogCountWidth = $clog2(LogDepth + 1);
   localparam int DropsWidth = RegDataWidth;
-  localparam int DropsAddWidth = $clog2(NumErrSources + 1);
+  localparam int DropsAddWidth = $clog2(NumLanes + 1);
   localparam int IrqCauses = 6;
   localparam int TimeHiWidth = TimeWidth - RegDataWidth;
 
@@ -45,10 +68,12 @@ module kq_errlog
   localparam int IrqCaptureError = 5;
 
   typedef logic [NumErrSources-1:0] source_mask_t;
+  typedef logic [NumLanes-1:0] lane_mask_t;
+  typedef logic [SourceWidth-1:0] source_t;
 
   typedef struct packed {
     time_t                     stamp;
-    logic [SourceWidth-1:0]    source;
+    source_t                   source;
     err_code_e                 code;
     logic [ErrDetailWidth-1:0] detail;
   } record_t;
@@ -59,20 +84,62 @@ module kq_errlog
     logic [ErrDetailWidth-1:0] detail;
   } slot_t;
 
+  function automatic source_t lane_source(int lane);
+    if (lane < LaneTimebase) return source_t'(int'(SRC_CH0) + lane - LaneChannel);
+    if (lane < LaneTrigger) return SRC_TIMEBASE;
+    if (lane < LaneHostReg) return SRC_TRIGGER;
+    if (lane < LaneHostMem) return SRC_HOST_REG;
+    if (lane < LaneReadout) return SRC_HOST_MEM;
+    if (lane < LaneMeas) return source_t'(int'(SRC_RO0) + lane - LaneReadout);
+    if (lane < LaneCapture) return SRC_MEAS;
+    return SRC_CAPTURE;
+  endfunction
+
   // ===========================================================================
-  // Source events
+  // Lane events
   // ===========================================================================
 
-  source_mask_t                      event_valid;
-  err_code_e                         event_code  [NumErrSources];
-  logic         [ErrDetailWidth-1:0] event_detail[NumErrSources];
-  time_t                             event_time;
+  lane_mask_t                      event_valid;
+  err_code_e                       event_code  [NumLanes];
+  logic       [ErrDetailWidth-1:0] event_detail[NumLanes];
+  time_t                           event_time;
 
-  for (genvar s = 0; s < NumErrSources; s++) begin : g_source
-    assign event_valid[s]  = sources[s].valid;
-    assign event_code[s]   = sources[s].code;
-    assign event_detail[s] = sources[s].detail;
+  for (genvar c = 0; c < NumChannels; c++) begin : g_channel
+    assign event_valid[LaneChannel+c]  = channels[c].valid;
+    assign event_code[LaneChannel+c]   = channels[c].code;
+    assign event_detail[LaneChannel+c] = channels[c].detail;
   end
+
+  for (genvar n = 0; n < NumTriggers; n++) begin : g_trigger
+    assign event_valid[LaneTrigger+n]  = triggers[n].valid;
+    assign event_code[LaneTrigger+n]   = triggers[n].code;
+    assign event_detail[LaneTrigger+n] = triggers[n].detail;
+  end
+
+  for (genvar i = 0; i < NumInputs; i++) begin : g_readout
+    assign event_valid[LaneReadout+i]  = readout[i].valid;
+    assign event_code[LaneReadout+i]   = readout[i].code;
+    assign event_detail[LaneReadout+i] = readout[i].detail;
+  end
+
+  for (genvar m = 0; m < NumMeasLanes; m++) begin : g_meas
+    assign event_valid[LaneMeas+m]  = meas[m].valid;
+    assign event_code[LaneMeas+m]   = meas[m].code;
+    assign event_detail[LaneMeas+m] = meas[m].detail;
+  end
+
+  assign event_valid[LaneTimebase]  = timebase.valid;
+  assign event_code[LaneTimebase]   = timebase.code;
+  assign event_detail[LaneTimebase] = timebase.detail;
+  assign event_valid[LaneHostReg]   = host_reg.valid;
+  assign event_code[LaneHostReg]    = host_reg.code;
+  assign event_detail[LaneHostReg]  = host_reg.detail;
+  assign event_valid[LaneHostMem]   = host_mem.valid;
+  assign event_code[LaneHostMem]    = host_mem.code;
+  assign event_detail[LaneHostMem]  = host_mem.detail;
+  assign event_valid[LaneCapture]   = capture.valid;
+  assign event_code[LaneCapture]    = capture.code;
+  assign event_detail[LaneCapture]  = capture.detail;
 
   // Sources report one cycle after the event.
   assign event_time = now - 1'b1;
@@ -81,11 +148,11 @@ module kq_errlog
   // Pending slots
   // ===========================================================================
 
-  source_mask_t occupied;
-  source_mask_t grant;
-  source_mask_t take;
-  source_mask_t drop;
-  slot_t        slot     [NumErrSources];
+  lane_mask_t occupied;
+  lane_mask_t grant;
+  lane_mask_t take;
+  lane_mask_t drop;
+  slot_t      slot     [NumLanes];
 
   // A slot that drains in this cycle takes a new event at once.
   assign take = event_valid & (~occupied | grant);
@@ -100,9 +167,9 @@ module kq_errlog
   end
 
   always_ff @(posedge clk) begin
-    for (int s = 0; s < NumErrSources; s++) begin
-      if (take[s]) begin
-        slot[s] <= '{stamp: event_time, code: event_code[s], detail: event_detail[s]};
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      if (take[lane]) begin
+        slot[lane] <= '{stamp: event_time, code: event_code[lane], detail: event_detail[lane]};
       end
     end
   end
@@ -111,19 +178,19 @@ module kq_errlog
   // Round-robin drain
   // ===========================================================================
 
-  logic                           log_full;
-  logic         [SourceWidth-1:0] last_grant;
-  logic         [SourceWidth-1:0] grant_index;
-  source_mask_t                   request;
-  source_mask_t                   after_last;
-  source_mask_t                   request_after;
-  source_mask_t                   pick_from;
+  logic                       log_full;
+  logic       [LaneWidth-1:0] last_grant;
+  logic       [LaneWidth-1:0] grant_index;
+  lane_mask_t                 request;
+  lane_mask_t                 after_last;
+  lane_mask_t                 request_after;
+  lane_mask_t                 pick_from;
 
   assign request = log_full ? '0 : occupied;
 
   always_comb begin
-    for (int s = 0; s < NumErrSources; s++) begin
-      after_last[s] = s > int'(last_grant);
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      after_last[lane] = lane > int'(last_grant);
     end
   end
 
@@ -134,16 +201,16 @@ module kq_errlog
 
   always_comb begin
     grant_index = '0;
-    for (int s = 0; s < NumErrSources; s++) begin
-      if (grant[s]) begin
-        grant_index = SourceWidth'(s);
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      if (grant[lane]) begin
+        grant_index = LaneWidth'(lane);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_grant <= SourceWidth'(NumErrSources - 1);
+      last_grant <= LaneWidth'(NumLanes - 1);
     end else if (grant != '0) begin
       last_grant <= grant_index;
     end
@@ -159,11 +226,21 @@ module kq_errlog
   record_t                     log_head;
   logic                        log_empty;
   logic    [LogCountWidth-1:0] log_count;
+  source_t                     grant_source;
+
+  always_comb begin
+    grant_source = '0;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      if (grant[lane]) begin
+        grant_source = lane_source(lane);
+      end
+    end
+  end
 
   assign log_push = grant != '0;
   assign log_push_data = '{
           stamp: slot[grant_index].stamp,
-          source: grant_index,
+          source: grant_source,
           code: slot[grant_index].code,
           detail: slot[grant_index].detail
       };
@@ -187,7 +264,8 @@ module kq_errlog
   // Drop counter and sticky flags
   // ===========================================================================
 
-  source_mask_t                     drop_last;
+  lane_mask_t                       drop_last;
+  source_mask_t                     source_event;
   logic         [DropsAddWidth-1:0] drop_add;
   logic         [   DropsWidth-1:0] drops;
   logic         [   DropsWidth-1:0] drops_base;
@@ -200,8 +278,15 @@ module kq_errlog
   // count out of the arbiter path.
   always_comb begin
     drop_add = '0;
-    for (int s = 0; s < NumErrSources; s++) begin
-      drop_add += DropsAddWidth'(drop_last[s]);
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      drop_add += DropsAddWidth'(drop_last[lane]);
+    end
+  end
+
+  always_comb begin
+    source_event = '0;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      source_event[lane_source(lane)] |= event_valid[lane];
     end
   end
 
@@ -216,7 +301,7 @@ module kq_errlog
     end else begin
       drop_last <= drop;
       drops     <= drops_sum[DropsWidth] ? '1 : drops_sum[DropsWidth-1:0];
-      sticky    <= (sticky & ~sticky_clear) | event_valid;
+      sticky    <= (sticky & ~sticky_clear) | source_event;
     end
   end
 

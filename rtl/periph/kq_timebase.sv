@@ -26,10 +26,17 @@ module kq_timebase
   localparam logic [5:0] WordStartCmd = RegStartCmd[7:2];
   localparam logic [5:0] WordSummary = RegChanSummary[7:2];
 
-  // Go is registered, so its compare runs in S0-2. For an immediate START that
-  // is L_START-3 cycles after the request cycle C+1.
-  localparam time_t ImmediateGoOffset = time_t'(LStart) - time_t'(3);
-  localparam time_t AbsoluteGoOffset = time_t'(2);
+  // The issue engine takes its first instruction L_ANN+1 cycles before S0 and
+  // registers go once more, so go leaves here in S0-L_ANN-2 and its compare
+  // runs one cycle earlier. The request cycle is C+1.
+  localparam int GoLead = LAnn + 3;
+  localparam int ImmediateLead = GoLead + 1;
+  localparam time_t ImmediateGoOffset = time_t'(LStart) - time_t'(ImmediateLead);
+  localparam time_t AbsoluteGoOffset = time_t'(GoLead);
+
+  // The readout clear still zeroes racc in S0, so its pulse comes in S0-1,
+  // L_ANN+2 cycles after the compare.
+  localparam int ClearDelay = LAnn + 2;
   localparam int TimeHiWidth = TimeWidth - RegDataWidth;
 
   // ===========================================================================
@@ -246,7 +253,7 @@ module kq_timebase
   end
 
   // ===========================================================================
-  // Go, cycle S0-1
+  // Go, cycle S0-5
   // ===========================================================================
 
   channel_mask_t pending;
@@ -277,17 +284,22 @@ module kq_timebase
     end
   end
 
+  input_mask_t ro_clear_q[ClearDelay];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pending       <= '0;
       pending_clear <= '0;
       go            <= '0;
       frames_clear  <= '0;
-      ro_clear      <= '0;
+      ro_clear_q    <= '{default: '0};
     end else begin
-      go           <= go_due;
-      frames_clear <= go_due & pending_clear;
-      ro_clear     <= ro_clear_due;
+      go            <= go_due;
+      frames_clear  <= go_due & pending_clear;
+      ro_clear_q[0] <= ro_clear_due;
+      for (int k = 1; k < ClearDelay; k++) begin
+        ro_clear_q[k] <= ro_clear_q[k-1];
+      end
       for (int c = 0; c < NumChannels; c++) begin
         if (accept && command_mask[c]) begin
           pending[c]       <= 1'b1;
@@ -298,6 +310,8 @@ module kq_timebase
       end
     end
   end
+
+  assign ro_clear = ro_clear_q[ClearDelay-1];
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NumChannels; c++) begin

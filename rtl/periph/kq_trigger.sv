@@ -10,7 +10,7 @@ module kq_trigger
     input logic              [NumTriggers-1:0] trig_i,
           kq_reg_if.slave                      regs,
           kq_trig_if.trigger                   trigs [NumChannels],
-          kq_err_if.source                     err
+          kq_err_if.source                     err   [NumTriggers]
 );
 
   typedef logic [NumTriggers-1:0] trigger_mask_t;
@@ -192,32 +192,21 @@ module kq_trigger
   end
 
   // ===========================================================================
-  // Glitch event
+  // Glitch events
   // ===========================================================================
 
-  logic [TriggerIdWidth-1:0] glitch_first;
-
-  // Only one event fits the source per cycle. The lowest trigger is logged and
-  // every trigger still counts its own glitch.
-  always_comb begin
-    glitch_first = '0;
-    for (int n = NumTriggers - 1; n >= 0; n--) begin
-      if (glitch[n]) begin
-        glitch_first = TriggerIdWidth'(n);
+  // Every trigger has its own lane, so glitches of one cycle are all logged.
+  for (genvar n = 0; n < NumTriggers; n++) begin : g_event
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        err[n].valid <= 1'b0;
+      end else begin
+        err[n].valid <= glitch[n];
       end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err.valid  <= 1'b0;
-      err.detail <= '0;
-    end else begin
-      err.valid  <= |glitch;
-      err.detail <= ErrDetailWidth'(glitch_first);
-    end
+    assign err[n].code   = ERR_TRIGGER_GLITCH;
+    assign err[n].detail = ErrDetailWidth'(n);
   end
-
-  assign err.code = ERR_TRIGGER_GLITCH;
 
 endmodule

@@ -76,17 +76,21 @@ module kq_ro_demod
   // ===========================================================================
 
   // The command is seen in C+2 and the input is in reset from C+3 for 16
-  // cycles. The window interface shows the state of the next cycle, because
-  // the measurement unit decides an RDO one cycle before its start.
+  // cycles. The window interface shows the state of the next cycle.
   logic [ResetCountWidth-1:0] reset_count_q;
-  logic                       reset_start_q;
+  logic                       window_end;
+  logic                       end_start_q;
+
+  // A cut from the measurement unit ends the window as the reset does,
+  // without the reset period.
+  assign window_end = readout_reset || window.cut;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reset_count_q <= '0;
-      reset_start_q <= 1'b0;
+      end_start_q   <= 1'b0;
     end else begin
-      reset_start_q <= readout_reset;
+      end_start_q <= window_end;
       if (readout_reset) begin
         reset_count_q <= ResetCountWidth'(ResetCycles);
       end else if (reset_count_q != '0) begin
@@ -120,12 +124,13 @@ module kq_ro_demod
   logic                         select_first;
   logic                         select_last;
   logic      [ WindowWidth-1:0] length_start;
+  logic                         busy_next;
 
   assign accept       = window.start && !busy_q;
   assign busy         = busy_q || window.start;
   assign window_open  = busy;
-  assign select_first = (state_q == RO_WAIT) && (wait_q == '0) && !readout_reset;
-  assign select       = ((state_q == RO_SELECT) && !readout_reset) || select_first;
+  assign select_first = (state_q == RO_WAIT) && (wait_q == '0) && !window_end;
+  assign select       = ((state_q == RO_SELECT) && !window_end) || select_first;
   assign select_last  = select && (length_q == '0);
   assign length_start = (window.window == '0) ? '0 : window.window - 1'b1;
 
@@ -138,8 +143,8 @@ module kq_ro_demod
       length_q <= '0;
       busy_q   <= 1'b0;
     end else begin
-      busy_q <= window.busy_next;
-      if (readout_reset) begin
+      busy_q <= busy_next;
+      if (window_end) begin
         state_q <= RO_IDLE;
       end else if (accept) begin
         state_q  <= RO_WAIT;
@@ -172,7 +177,13 @@ module kq_ro_demod
     end
   end
 
-  assign window.busy_next = accept || (state_q inside {RO_WAIT, RO_SELECT, RO_CLOSE});
+  assign busy_next = accept || (state_q inside {RO_WAIT, RO_SELECT, RO_CLOSE});
+
+  // Busy three cycles ahead, for the arbitration in S-3. The last sample of
+  // the window is wait_q + length_q + 2 cycles away in RO_WAIT and
+  // length_q + 2 cycles away in RO_SELECT.
+  assign window.busy_ahead = ((state_q == RO_WAIT) && (wait_q != '0 || length_q != '0)) ||
+      ((state_q == RO_SELECT) && (length_q != '0));
 
   // ===========================================================================
   // Settings of the window
@@ -219,8 +230,8 @@ module kq_ro_demod
   logic schedule_invalid_q;
   logic force_end;
 
-  assign clear_in_window = clear_effect_q && busy_q;
-  assign force_end       = reset_start_q && busy_q;
+  assign force_end       = end_start_q && busy_q;
+  assign clear_in_window = clear_effect_q && busy_q && !force_end;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -242,9 +253,14 @@ module kq_ro_demod
       err.code   <= ERR_NONE;
       err.detail <= '0;
     end else begin
-      err.valid  <= clear_in_window;
-      err.code   <= ERR_RO_CLEAR_IN_WINDOW;
-      err.detail <= ErrDetailWidth'(InputIndex);
+      err.valid <= clear_in_window || force_end;
+      if (force_end) begin
+        err.code   <= ERR_RDO_CUT;
+        err.detail <= ErrDetailWidth'(settings_q.result_bit);
+      end else begin
+        err.code   <= ERR_RO_CLEAR_IN_WINDOW;
+        err.detail <= ErrDetailWidth'(InputIndex);
+      end
     end
   end
 
@@ -278,7 +294,7 @@ module kq_ro_demod
       .base         (set_start.weight_base),
       .select       (select),
       .select_last  (select_last),
-      .stop         (readout_reset),
+      .stop         (window_end),
       .weight       (weight)
   );
 

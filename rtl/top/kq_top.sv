@@ -153,7 +153,14 @@ module kq_top
   kq_bar_if bar_bus[NumChannels] ();
   kq_rdo_if rdo_bus[NumChannels] ();
   kq_outcome_if outcome_bus ();
-  kq_err_if err_bus[NumErrSources] ();
+  kq_err_if channel_err[NumChannels] ();
+  kq_err_if timebase_err ();
+  kq_err_if trigger_err[NumTriggers] ();
+  kq_err_if host_reg_err ();
+  kq_err_if host_mem_err ();
+  kq_err_if readout_err[NumInputs] ();
+  kq_err_if meas_err[NumChannels+NumInputs] ();
+  kq_err_if capture_err ();
   kq_run_if run_bus ();
 
   // ===========================================================================
@@ -181,7 +188,7 @@ module kq_top
       .s_axil_rvalid (s_axil_rvalid),
       .s_axil_rready (s_axil_rready),
       .bus           (host_bus),
-      .err           (err_bus[SRC_HOST_REG])
+      .err           (host_reg_err)
   );
 
   kq_reg_xbar #(
@@ -227,14 +234,21 @@ module kq_top
       .prog         (prog_mem),
       .env          (env_mem_bus),
       .weights      (weight_mem),
-      .err          (err_bus[SRC_HOST_MEM])
+      .err          (host_mem_err)
   );
 
   kq_errlog u_errlog (
       .clk              (clk),
       .rst_n            (rst_n),
       .now              (now),
-      .sources          (err_bus),
+      .channels         (channel_err),
+      .timebase         (timebase_err),
+      .triggers         (trigger_err),
+      .host_reg         (host_reg_err),
+      .host_mem         (host_mem_err),
+      .readout          (readout_err),
+      .meas             (meas_err),
+      .capture          (capture_err),
       .regs             (reg_bus[RegErrlog]),
       .run              (run_bus),
       .irq_o            (irq_o),
@@ -253,7 +267,7 @@ module kq_top
       .regs     (reg_bus[RegTimebase]),
       .starts   (start_bus),
       .run      (run_bus),
-      .err      (err_bus[SRC_TIMEBASE]),
+      .err      (timebase_err),
       .ro_window(ro_window),
       .ro_clear (ro_clear),
       .now      (now)
@@ -265,7 +279,7 @@ module kq_top
       .trig_i(trig_i),
       .regs  (reg_bus[RegTrigger]),
       .trigs (trig_bus),
-      .err   (err_bus[SRC_TRIGGER])
+      .err   (trigger_err)
   );
 
   kq_barrier u_barrier (
@@ -306,7 +320,7 @@ module kq_top
         .bar     (bar_bus[c]),
         .rdo     (rdo_bus[c]),
         .outcome (outcome_bus),
-        .err     (err_bus[c]),
+        .err     (channel_err[c]),
         .dac_i_o (dac_i_o[c]),
         .dac_q_o (dac_q_o[c])
     );
@@ -329,7 +343,7 @@ module kq_top
         .result         (result_bus[i]),
         .weights        (weight_mem[i]),
         .regs           (reg_bus[RegReadout0+i]),
-        .err            (err_bus[int'(SRC_RO0)+i]),
+        .err            (readout_err[i]),
         .window_open    (ro_window[i]),
         .in_reset       (ro_in_reset[i]),
         .capture_valid  (capture_valid[i]),
@@ -349,7 +363,7 @@ module kq_top
       .windows(window_bus),
       .results(result_bus),
       .outcome(outcome_bus),
-      .err    (err_bus[SRC_MEAS])
+      .err    (meas_err)
   );
 
   kq_stats u_stats (
@@ -394,7 +408,7 @@ module kq_top
       .capture_samples  (capture_samples),
       .results          (result_bus),
       .regs             (reg_bus[RegCapture]),
-      .err              (err_bus[SRC_CAPTURE]),
+      .err              (capture_err),
       .capture_threshold(capture_threshold),
       .capture_overflow (capture_overflow),
       .capture_error    (capture_error)

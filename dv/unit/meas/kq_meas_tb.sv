@@ -11,7 +11,7 @@ module kq_meas_tb;
   localparam int ResetsPerMillion = 200;
   localparam int MaxReports = 10;
   localparam int MaxWindow = 12;
-  localparam int TagCount = 1 << TagWidth;
+  localparam int ResetWindow = 16;
 
   typedef logic [$clog2(NumChannels)-1:0] channel_t;
   typedef logic [ResultBitWidth-1:0] bit_t;
@@ -36,7 +36,7 @@ module kq_meas_tb;
   kq_window_if windows[NumInputs] ();
   kq_result_if results[NumInputs] ();
   kq_outcome_if outcome ();
-  kq_err_if err ();
+  kq_err_if err[NumMeasLanes] ();
 
   kq_meas u_dut (
       .clk    (clk),
@@ -54,13 +54,13 @@ module kq_meas_tb;
   // ===========================================================================
 
   logic [   NumChannels-1:0] announce;
-  logic [   NumChannels-1:0] announce_last;
   logic [   NumChannels-1:0] input_sel;
   logic [ResultBitWidth-1:0] request_bit    [NumChannels];
   logic [  DiscSetWidth-1:0] request_disc   [NumChannels];
   logic [   WindowWidth-1:0] request_window [NumChannels];
+  logic [   NumChannels-1:0] cut;
 
-  logic [     NumInputs-1:0] busy_next;
+  logic [     NumInputs-1:0] busy_ahead;
   logic [     NumInputs-1:0] update_mode;
   logic [     NumInputs-1:0] in_reset;
   logic [     NumInputs-1:0] result_valid;
@@ -82,14 +82,25 @@ module kq_meas_tb;
     assign rdo[c].result_bit = request_bit[c];
     assign rdo[c].disc_set   = request_disc[c];
     assign rdo[c].window     = request_window[c];
-    assign rdo[c].start      = announce_last[c];
+    assign rdo[c].cut        = cut[c];
   end
 
-  logic [     NumInputs-1:0] window_start;
-  logic [ResultBitWidth-1:0] window_bit   [NumInputs];
-  logic [  DiscSetWidth-1:0] window_disc  [NumInputs];
-  logic [   WindowWidth-1:0] window_length[NumInputs];
-  logic [      TagWidth-1:0] window_tag   [NumInputs];
+  logic      [     NumInputs-1:0] window_start;
+  logic      [ResultBitWidth-1:0] window_bit   [   NumInputs];
+  logic      [  DiscSetWidth-1:0] window_disc  [   NumInputs];
+  logic      [   WindowWidth-1:0] window_length[   NumInputs];
+  logic      [      TagWidth-1:0] window_tag   [   NumInputs];
+  logic      [     NumInputs-1:0] window_cut;
+
+  logic      [  NumMeasLanes-1:0] lane_valid;
+  err_code_e                      lane_code    [NumMeasLanes];
+  logic      [ErrDetailWidth-1:0] lane_detail  [NumMeasLanes];
+
+  for (genvar m = 0; m < NumMeasLanes; m++) begin : g_lane
+    assign lane_valid[m]  = err[m].valid;
+    assign lane_code[m]   = err[m].code;
+    assign lane_detail[m] = err[m].detail;
+  end
 
   for (genvar i = 0; i < NumInputs; i++) begin : g_input
     assign window_start[i]        = windows[i].start;
@@ -97,7 +108,8 @@ module kq_meas_tb;
     assign window_disc[i]         = windows[i].disc_set;
     assign window_length[i]       = windows[i].window;
     assign window_tag[i]          = windows[i].tag;
-    assign windows[i].busy_next   = busy_next[i];
+    assign window_cut[i]          = windows[i].cut;
+    assign windows[i].busy_ahead  = busy_ahead[i];
     assign windows[i].update_mode = update_mode[i];
     assign windows[i].in_reset    = in_reset[i];
     assign results[i].valid       = result_valid[i];
@@ -138,7 +150,8 @@ module kq_meas_tb;
     meas_in_t in;
     in.announce    = announce;
     in.input_sel   = input_sel;
-    in.busy_next   = busy_next;
+    in.cut         = cut;
+    in.busy_ahead  = busy_ahead;
     in.update_mode = update_mode;
     in.in_reset    = in_reset;
     for (int c = 0; c < NumChannels; c++) begin
@@ -169,18 +182,19 @@ module kq_meas_tb;
       out.start_window[i] = window_length[i];
       out.start_tag[i]    = window_tag[i];
     end
+    out.cut_window = window_cut;
+    out.lane_valid = lane_valid;
+    for (int m = 0; m < NumMeasLanes; m++) begin
+      out.lane_code[m]   = lane_code[m];
+      out.lane_detail[m] = lane_detail[m];
+    end
     out.valid         = outcome.valid;
     out.value         = outcome.value;
     out.invalid       = outcome.invalid;
     out.pending       = outcome.pending;
     out.delivered     = outcome.delivered;
     out.default_value = outcome.default_value;
-    out.err_valid     = err.valid;
-    out.err_code      = err.code;
-    out.err_detail    = err.detail;
     out.ack           = regs.ack;
-    out.error         = regs.error;
-    out.error_code    = regs.error_code;
     out.rdata         = regs.rdata;
     return out;
   endfunction
@@ -212,18 +226,17 @@ module kq_meas_tb;
     );
   endfunction
 
-  function automatic string log_text(meas_out_t out);
-    return $sformatf("valid %b code %h detail %0d", out.err_valid, out.err_code, out.err_detail);
-  endfunction
-
   function automatic string response_text(meas_out_t out);
-    return $sformatf("ack %b error %b rdata %h", out.ack, out.error, out.rdata);
+    return $sformatf("ack %b rdata %h", out.ack, out.rdata);
   endfunction
 
   task automatic compare(meas_out_t expected, meas_out_t seen);
     string seen_text;
     string expected_text;
 
+    if (seen.cut_window !== expected.cut_window) begin
+      fail($sformatf("window cuts %b, expected %b", seen.cut_window, expected.cut_window));
+    end
     if (seen.start !== expected.start) begin
       fail($sformatf("window starts %b, expected %b", seen.start, expected.start));
     end
@@ -242,17 +255,27 @@ module kq_meas_tb;
       fail({"expected ", expected_text});
     end
 
-    seen_text     = log_text(seen);
-    expected_text = log_text(expected);
-    if (seen.err_valid !== expected.err_valid ||
-        (expected.err_valid && seen_text != expected_text)) begin
-      fail({"log ", seen_text, ", expected ", expected_text});
+    if (seen.lane_valid !== expected.lane_valid) begin
+      fail($sformatf("lane events %b, expected %b", seen.lane_valid, expected.lane_valid));
+    end
+    for (int m = 0; m < NumMeasLanes; m++) begin
+      if (expected.lane_valid[m] && (seen.lane_code[m] !== expected.lane_code[m] ||
+          seen.lane_detail[m] !== expected.lane_detail[m])) begin
+        fail($sformatf(
+             "lane %0d logs %s detail %0d, expected %s detail %0d",
+             m,
+             seen.lane_code[m].name(),
+             seen.lane_detail[m],
+             expected.lane_code[m].name(),
+             expected.lane_detail[m]
+             ));
+      end
     end
 
     seen_text     = response_text(seen);
     expected_text = response_text(expected);
-    if (seen.ack !== expected.ack || seen.error !== 1'b0 ||
-        (expected.ack && (seen.rdata !== expected.rdata || seen.error_code !== ERR_NONE))) begin
+    if (seen.ack !== expected.ack || regs.error !== 1'b0 || regs.error_code !== ERR_NONE ||
+        (expected.ack && seen.rdata !== expected.rdata)) begin
       fail({"register ", seen_text, ", expected ", expected_text});
     end
   endtask
@@ -260,6 +283,8 @@ module kq_meas_tb;
   always @(posedge clk) begin
     meas_out_t expected;
 
+    in_reset_last  <= in_reset_seen;
+    in_reset_seen  <= rst_n ? in_reset : '0;
     observed       <= unit_outputs();
     observed_cycle <= cycle;
     if (!rst_n) begin
@@ -268,8 +293,7 @@ module kq_meas_tb;
       expected = model.step(unit_inputs());
       compare(expected, unit_outputs());
     end
-    cycle         <= cycle + 1;
-    announce_last <= rst_n ? announce : '0;
+    cycle <= cycle + 1;
   end
 
   // ===========================================================================
@@ -277,31 +301,72 @@ module kq_meas_tb;
   // ===========================================================================
 
   // Each accepted window keeps its input busy to its last cycle W and returns
-  // one result ResultDelay cycles later, in window order.
+  // one result ResultDelay cycles later. A cut in cycle a, or a readout reset
+  // that starts with in_reset in a, ends the window in a+1 with an invalid
+  // result.
   typedef struct {
     int                        due;
     logic [ResultBitWidth-1:0] bit_index;
     logic [TagWidth-1:0]       tag;
+    logic                      forced_invalid;
   } shot_t;
 
-  shot_t shots         [NumInputs] [$];
-  int    busy_until    [NumInputs];
-  int    ro_delay      [NumInputs];
-  bit    use_forced;
-  logic  forced_value  [NumInputs];
-  logic  forced_invalid[NumInputs];
+  shot_t                      shots         [NumInputs] [$];
+  int                         busy_until    [NumInputs];
+  int                         ro_delay      [NumInputs];
+  logic  [ResultBitWidth-1:0] open_bit      [NumInputs];
+  logic  [      TagWidth-1:0] open_tag      [NumInputs];
+  logic  [     NumInputs-1:0] in_reset_seen;
+  logic  [     NumInputs-1:0] in_reset_last;
+  bit                         use_forced;
+  logic                       forced_value  [NumInputs];
+  logic                       forced_invalid[NumInputs];
 
+  // The window's own result is replaced by an invalid one from the end
+  // cycle.
+  task automatic end_window(input_t i, int ended);
+    for (int k = shots[i].size() - 1; k >= 0; k--) begin
+      if (shots[i][k].tag == open_tag[i] && shots[i][k].bit_index == open_bit[i] &&
+          shots[i][k].due >= ended + ResultDelay) begin
+        shots[i].delete(k);
+      end
+    end
+    shots[i].push_back('{due: ended + ResultDelay, bit_index: open_bit[i], tag: open_tag[i],
+                       forced_invalid: 1'b1});
+    busy_until[i] = ended;
+  endtask
+
+  // Called at the falling edge of cycle t. The cut seen now is an output of
+  // cycle t, and in_reset still holds the input of cycle t-1.
   task automatic drive_readout();
     for (int i = 0; i < NumInputs; i++) begin
       if (!rst_n) begin
         shots[i].delete();
         busy_until[i] = -1;
-      end else if (window_start[i]) begin
-        busy_until[i] = cycle + ro_delay[i] + int'(window_length[i]) - 1;
-        shots[i].push_back('{due: busy_until[i] + ResultDelay, bit_index: window_bit[i],
-                           tag: window_tag[i]});
+        busy_ahead[i] = 1'b0;
+      end else begin
+        // The reset has already moved the schedule, a cut moves it next cycle,
+        // and a window that starts now is not seen before the next cycle.
+        if (in_reset_seen[i] && !in_reset_last[i] && busy_until[i] >= cycle) begin
+          end_window(input_t'(i), cycle);
+        end
+        busy_ahead[i] = busy_until[i] >= cycle + 3;
+        if (window_cut[i] && busy_until[i] >= cycle + 1) begin
+          end_window(input_t'(i), cycle + 1);
+        end
+        if (window_start[i]) begin
+          busy_until[i] = cycle + ro_delay[i] + int'(window_length[i]) - 1;
+          open_bit[i]   = window_bit[i];
+          open_tag[i]   = window_tag[i];
+          shots[i].push_back('{due: busy_until[i] + ResultDelay, bit_index: window_bit[i],
+                             tag: window_tag[i], forced_invalid: 1'b0});
+        end
       end
-      busy_next[i]      = busy_until[i] >= cycle + 1;
+    end
+  endtask
+
+  task automatic present_results();
+    for (int i = 0; i < NumInputs; i++) begin
       result_valid[i]   = 1'b0;
       result_bit[i]     = ResultBitWidth'($urandom);
       result_value[i]   = 1'($urandom);
@@ -309,14 +374,16 @@ module kq_meas_tb;
       result_tag[i]     = TagWidth'($urandom);
       result_sum_i[i]   = SumWidth'({$urandom, $urandom});
       result_sum_q[i]   = SumWidth'({$urandom, $urandom});
+      shots[i].sort() with (item.due);
       if (shots[i].size() != 0 && shots[i][0].due == cycle) begin
         shot_t shot;
         shot = shots[i].pop_front();
         result_valid[i] = 1'b1;
         result_bit[i] = shot.bit_index;
         result_tag[i] = shot.tag;
-        result_invalid[i] = use_forced ? forced_invalid[i] : ($urandom_range(7) == 0);
-        result_value[i] = use_forced ?
+        result_invalid[i] = shot.forced_invalid ? 1'b1 :
+            use_forced ? forced_invalid[i] : ($urandom_range(7) == 0);
+        result_value[i] = (use_forced && !shot.forced_invalid) ?
             forced_value[i] : (!result_invalid[i] && $urandom_range(1) == 1);
       end
     end
@@ -328,6 +395,7 @@ module kq_meas_tb;
 
   task automatic clear_requests();
     announce  = '0;
+    cut       = '0;
     reg_valid = 1'b0;
     reg_write = 1'b0;
     reg_addr  = RegAddrWidth'($urandom);
@@ -344,8 +412,9 @@ module kq_meas_tb;
   // the cycle just closed in observed.
   task automatic next_cycle();
     @(negedge clk);
-    clear_requests();
     drive_readout();
+    clear_requests();
+    present_results();
   endtask
 
   task automatic observe(int target);
@@ -379,8 +448,8 @@ module kq_meas_tb;
     reg_addr  = RegMeasBase | 16'(offset);
     reg_wdata = data;
     observe(asked + 1);
-    if (observed.ack !== 1'b1 || observed.error !== 1'b0) begin
-      fail($sformatf("register %h: ack %b error %b", offset, observed.ack, observed.error));
+    if (observed.ack !== 1'b1) begin
+      fail($sformatf("register %h: ack %b", offset, observed.ack));
     end
   endtask
 
@@ -413,16 +482,18 @@ module kq_meas_tb;
     end
   endtask
 
-  task automatic expect_log(string label, logic valid, err_code_e code,
-                            logic [ErrDetailWidth-1:0] detail);
-    if (observed.err_valid !== valid ||
-        (valid && (observed.err_code !== code || observed.err_detail !== detail))) begin
+  task automatic expect_lane(string label, int lane, logic valid, err_code_e code,
+                             logic [ErrDetailWidth-1:0] detail);
+    if (observed.lane_valid[lane] !== valid ||
+        (valid && (observed.lane_code[lane] !== code || observed.lane_detail[lane] !== detail)))
+    begin
       fail($sformatf(
-           "%s: log valid %b code %s detail %0d",
+           "%s: lane %0d valid %b code %s detail %0d",
            label,
-           observed.err_valid,
-           observed.err_code.name(),
-           observed.err_detail
+           lane,
+           observed.lane_valid[lane],
+           observed.lane_code[lane].name(),
+           observed.lane_detail[lane]
            ));
     end
   endtask
@@ -460,20 +531,26 @@ module kq_meas_tb;
   // Directed cases
   // ===========================================================================
 
+  // An RDO announced in A starts in S = A + 3. The view of S - 1 shows the
+  // register of S, and a result written in X is in the view of X + 1.
   task automatic case_basic();
     int announced;
+    int start;
     int last;
 
     force_results(1'b1, 1'b0);
     announced = cycle;
+    start     = announced + LAnn;
     request(0, 0, 3, 2);
-    observe(announced);
-    expect_bit("pending in the announce view", 3, 1, 0, 0, 0, 0);
-    observe(announced + 1);
+    observe(start - 2);
+    expect_bit("before the start", 3, 0, 0, 0, 0, 0);
+    observe(start - 1);
+    expect_bit("pending in the view of S-1", 3, 1, 0, 0, 0, 0);
+    observe(start);
     expect_start("basic start", 2'b01, 0, 3, 1);
     if (observed.start_window[0] !== 32'd2) fail("basic: window length");
 
-    last = announced + 1 + MinRoDelay + 2 - 1;
+    last = start + MinRoDelay + 2 - 1;
     observe(last + LResult - 2);
     expect_bit("before delivery", 3, 1, 0, 0, 0, 0);
     observe(last + LResult - 1);
@@ -488,102 +565,164 @@ module kq_meas_tb;
     use_forced = 1'b0;
   endtask
 
-  task automatic case_input_collision();
+  // Eight RDOs rejected in one cycle give eight lane events in S + 1.
+  task automatic case_eight_rejected();
     int          announced;
+    int          start;
     logic [31:0] rejected_before;
     logic [31:0] rejected_after;
 
     register_read(OffsetRejected, rejected_before);
-    announced = cycle;
-    request(2, 1, 10, 3);
-    request(5, 1, 11, 3);
-    observe(announced);
-    expect_bit("input collision owner", 10, 1, 0, 0, 0, 0);
-    expect_bit("input collision loser", 11, 1, 0, 0, 0, 0);
-    observe(announced + 1);
-    expect_start("input collision start", 2'b10, 1, 10, 1);
-    observe(announced + 2);
-    expect_log("input collision log", 1'b1, ERR_RDO_COLLISION, 11);
-    expect_bit("input collision delivery", 11, 0, 1, 0, 1, 1);
-    expect_bit("input collision owner pending", 10, 1, 0, 0, 0, 0);
-    register_read(OffsetRejected, rejected_after);
-    if (rejected_after != rejected_before + 1) begin
-      fail($sformatf("REJECTED went from %0d to %0d", rejected_before, rejected_after));
-    end
-    observe(announced + 40);
-  endtask
-
-  task automatic case_bit_collision();
-    int announced;
-
-    force_results(1'b0, 1'b1);
-    announced = cycle;
-    request(1, 0, 7, 1);
-    request(4, 1, 7, 1);
-    observe(announced + 1);
-    expect_start("bit collision start", 2'b01, 0, 7, 1);
-    observe(announced + 2);
-    expect_log("bit collision log", 1'b1, ERR_RDO_COLLISION, 7);
-    expect_bit("bit collision writes nothing", 7, 1, 0, 0, 0, 0);
-    observe(announced + 1 + MinRoDelay + LResult - 1);
-    expect_bit("bit collision owner delivery", 7, 0, 1, 0, 1, 1);
-    use_forced = 1'b0;
-    observe(announced + 40);
-  endtask
-
-  task automatic case_busy_and_modes();
-    int announced;
-
-    request(0, 0, 1, 8);
-    next_cycle();
-    announced = cycle;
-    request(3, 0, 2, 8);
-    observe(announced + 1);
-    if (observed.start !== 2'b00) fail("busy: second window started");
-    observe(announced + 2);
-    expect_log("busy log", 1'b1, ERR_RDO_BUSY, 2);
-    expect_bit("busy delivery", 2, 0, 1, 0, 1, 1);
-    observe(announced + 40);
-
-    // Two rejections in one cycle log the lower channel only.
-    announced = cycle;
     update_mode[1] = 1'b1;
-    in_reset[0]    = 1'b1;
-    request(7, 0, 21, 1);
-    request(6, 1, 20, 1);
+    announced = cycle;
+    start = announced + LAnn;
+    for (int c = 0; c < NumChannels; c++) begin
+      request(channel_t'(c), 1, bit_t'(20 + c), 1);
+    end
     next_cycle();
     update_mode = '0;
-    in_reset    = '0;
-    observe(announced + 2);
-    expect_log("update mode log", 1'b1, ERR_RDO_UPDATE_MODE, 20);
-    expect_bit("update mode delivery", 20, 0, 1, 0, 1, 1);
-    expect_bit("readout reset delivery", 21, 0, 1, 0, 1, 1);
-    observe(announced + 3);
-    expect_log("second rejection not logged", 1'b0, ERR_NONE, 0);
-    observe(announced + 10);
+    observe(start + 1);
+    for (int c = 0; c < NumChannels; c++) begin
+      expect_lane("eight rejected", c, 1'b1, (c == 0) ? ERR_RDO_UPDATE_MODE : ERR_RDO_COLLISION,
+                  ErrDetailWidth'(20 + c));
+    end
+    expect_bit("eight rejected, delivery", 20, 0, 1, 0, 1, 1);
+    register_read(OffsetRejected, rejected_after);
+    if (rejected_after != rejected_before + NumChannels) begin
+      fail($sformatf("REJECTED went from %0d to %0d", rejected_before, rejected_after));
+    end
+    observe(announced + 20);
+  endtask
+
+  task automatic case_input_collision();
+    int announced;
+    int start;
+
+    announced = cycle;
+    start = announced + LAnn;
+    request(2, 1, 10, 3);
+    request(5, 1, 11, 3);
+    observe(start - 1);
+    expect_bit("input collision owner", 10, 1, 0, 0, 0, 0);
+    expect_bit("input collision loser", 11, 1, 0, 0, 0, 0);
+    observe(start);
+    expect_start("input collision start", 2'b10, 1, 10, 1);
+    observe(start + 1);
+    expect_lane("input collision log", 5, 1'b1, ERR_RDO_COLLISION, 11);
+    expect_bit("input collision delivery", 11, 0, 1, 0, 1, 1);
+    expect_bit("input collision owner pending", 10, 1, 0, 0, 0, 0);
+    observe(announced + 40);
+  endtask
+
+  // The input stays busy to W, and a window announced for W + 1 is taken.
+  task automatic case_busy();
+    int start;
+    int last;
+
+    start = cycle + LAnn;
+    last  = start + MinRoDelay + 8 - 1;
+    request(0, 0, 1, 8);
+    observe(last - LAnn - 1);
+    request(3, 0, 2, 8);
+    next_cycle();
+    request(4, 0, 4, 1);
+    observe(last);
+    if (observed.start !== 2'b00) fail("busy: window started in W");
+    observe(last + 1);
+    expect_lane("busy in W", 3, 1'b1, ERR_RDO_BUSY, 2);
+    expect_bit("busy delivery", 2, 0, 1, 0, 1, 1);
+    expect_start("start after W", 2'b01, 0, 4, 1);
+    observe(last + 40);
+  endtask
+
+  // A halt in H reaches the unit as a cut in H + 1. An RDO that starts in
+  // H + 2 opens no window and is written invalid in its start cycle, one
+  // that started in H + 1 is ended by the readout in H + 3.
+  task automatic case_cut();
+    int halt;
+
+    force_results(1'b1, 1'b0);
+    halt = cycle + LAnn - 1;
+    request(6, 0, 30, 5);
+    next_cycle();
+    request(6, 1, 31, 5);
+    observe(halt);
+    cut[6] = 1'b1;
+    observe(halt + 2);
+    if (observed.start !== 2'b00) fail("cut: window opened in H+2");
+    if (observed.cut_window !== 2'b01) begin
+      fail($sformatf("cut: window cuts %b in H+2", observed.cut_window));
+    end
+    observe(halt + 3);
+    expect_lane("cut before the start", 6, 1'b1, ERR_RDO_CUT, 31);
+    expect_bit("cut before the start, delivery", 31, 0, 1, 0, 1, 1);
+    expect_bit("cut window still pending", 30, 1, 0, 0, 0, 0);
+    observe(halt + 3 + ResultDelay);
+    expect_bit("cut window before delivery", 30, 1, 0, 0, 0, 0);
+    observe(halt + 3 + ResultDelay + 1);
+    expect_bit("cut window delivery", 30, 0, 1, 0, 1, 1);
+    use_forced = 1'b0;
+    observe(halt + 40);
+  endtask
+
+  // A readout reset shows in_reset from Q. It ends an open window in Q + 1,
+  // cuts an accepted RDO that starts in Q + 1 and rejects one announced in Q.
+  task automatic case_readout_reset();
+    int q;
+
+    force_results(1'b1, 1'b0);
+    q = cycle + 10;
+    request(0, 1, 5, 20);
+    observe(q - 1);
+    in_reset[1] = 1'b1;
+    observe(q + ResultDelay + 1);
+    expect_bit("reset, window ended before delivery", 5, 1, 0, 0, 0, 0);
+    observe(q + ResultDelay + 2);
+    expect_bit("reset, ended window", 5, 0, 1, 0, 1, 1);
+    observe(q + ResetWindow - 1);
+    in_reset[1] = 1'b0;
+
+    q = cycle + 2;
+    request(1, 1, 6, 4);
+    observe(q - 1);
+    in_reset[1] = 1'b1;
+    request(2, 1, 7, 4);
+    observe(q + 1);
+    if (observed.start !== 2'b00) fail("reset: window opened in Q+1");
+    observe(q + 2);
+    expect_lane("reset, RDO of Q+1", 1, 1'b1, ERR_RDO_CUT, 6);
+    expect_bit("reset, RDO of Q+1", 6, 0, 1, 0, 1, 1);
+    observe(q + 4);
+    expect_lane("reset, RDO announced in Q", 2, 1'b1, ERR_RDO_BUSY, 7);
+    observe(q + ResetWindow - 1);
+    in_reset[1] = 1'b0;
+    use_forced  = 1'b0;
+    observe(q + 40);
   endtask
 
   task automatic case_stale();
     int announced;
+    int start;
     int last;
 
     register_access(1'b1, OffsetStale, '0);
     announced = cycle;
+    start = announced + LAnn;
     request(0, 0, 9, 6);
-    last = announced + 1 + MinRoDelay + 6 - 1;
+    last = start + MinRoDelay + 6 - 1;
     observe(announced + 2);
     request(1, 1, 9, 1);
     observe(last + ResultDelay - 1);
     if (!result_valid[0] || result_bit[0] != 5'd9) fail("stale: result not presented");
     observe(last + ResultDelay + 1);
-    expect_log("stale log", 1'b1, ERR_STALE_RESULT, 9);
+    expect_lane("stale log", NumChannels, 1'b1, ERR_STALE_RESULT, 9);
     if (observed.delivered[9]) fail("stale: result delivered");
     expect_read(OffsetStale, 32'd1);
     observe(last + 30);
   endtask
 
   task automatic first_window(bit_t bit_index, output int written);
-    written = cycle + 1 + MinRoDelay + 2 - 1 + ResultDelay;
+    written = cycle + LAnn + MinRoDelay + 2 - 1 + ResultDelay;
     request(0, 0, bit_index, 2);
   endtask
 
@@ -595,82 +734,33 @@ module kq_meas_tb;
 
     // owner from the cycle after the write
     first_window(12, written);
-    observe(written - 1);
+    observe(written - LAnn);
     request(3, 1, 12, 2);
     observe(written + 1);
     expect_bit("owner after the write", 12, 1, 0, 0, 0, 0);
-    expect_log("owner after the write", 1'b1, ERR_STALE_RESULT, 12);
+    expect_lane("owner after the write", NumChannels, 1'b1, ERR_STALE_RESULT, 12);
     observe(written + 30);
 
     // owner from the delivery cycle
     first_window(13, written);
-    observe(written);
+    observe(written + 1 - LAnn);
     request(3, 1, 13, 2);
     observe(written + 1);
     expect_bit("owner in the delivery cycle", 13, 1, 0, 0, 0, 0);
-    observe(written + 2);
-    expect_log("owner in the delivery cycle", 1'b1, ERR_STALE_RESULT, 13);
+    expect_lane("owner in the delivery cycle", NumChannels, 1'b1, ERR_STALE_RESULT, 13);
     observe(written + 30);
 
     // owner one cycle later
     first_window(15, written);
+    observe(written + 2 - LAnn);
+    request(3, 1, 15, 2);
     observe(written + 1);
     expect_bit("owner after the delivery", 15, 0, 1, 1, 0, 1);
-    request(3, 1, 15, 2);
+    expect_lane("owner after the delivery", NumChannels, 1'b0, ERR_NONE, 0);
     observe(written + 2);
     expect_bit("new owner after the delivery", 15, 1, 1, 1, 0, 0);
-    expect_log("new owner after the delivery", 1'b0, ERR_NONE, 0);
     use_forced = 1'b0;
     observe(written + 30);
-  endtask
-
-  // A result whose bit saw TagCount more RDOs is current again by its tag.
-  // When the last of them is refused in the result's own cycle, the
-  // refusal's invalid write wins and the result counts as stale.
-  task automatic case_tag_wrap();
-    int          announced;
-    int          last;
-    logic [31:0] stale_before;
-
-    force_results(1'b1, 1'b0);
-    register_read(OffsetStale, stale_before);
-    announced = cycle;
-    request(0, 0, 16, 10);
-    last = announced + 1 + MinRoDelay + 10 - 1;
-    in_reset[1] = 1'b1;
-    for (int k = 1; k < TagCount; k++) begin
-      observe(announced + k - 1);
-      request(1, 1, 16, 1);
-    end
-    observe(last + ResultDelay - 2);
-    request(1, 1, 16, 1);
-    observe(last + ResultDelay - 1);
-    in_reset[1] = 1'b0;
-    if (!result_valid[0] || result_bit[0] != 5'd16) fail("tag wrap: result not presented");
-    observe(last + ResultDelay + 1);
-    expect_log("tag wrap log", 1'b1, ERR_RDO_BUSY, 16);
-    expect_bit("tag wrap delivery", 16, 0, 1, 0, 1, 1);
-    expect_read(OffsetStale, stale_before + 1);
-    use_forced = 1'b0;
-    observe(last + 30);
-  endtask
-
-  task automatic case_counter_clear();
-    int announced;
-    int last;
-
-    announced = cycle;
-    request(0, 0, 14, 3);
-    last = announced + 1 + MinRoDelay + 3 - 1;
-    next_cycle();
-    request(1, 1, 14, 1);
-    observe(last + ResultDelay - 1);
-    reg_valid = 1'b1;
-    reg_write = 1'b1;
-    reg_addr  = RegMeasBase | 16'(OffsetStale);
-    observe(last + ResultDelay);
-    expect_read(OffsetStale, 32'd1);
-    observe(last + 30);
   endtask
 
   task automatic case_default();
@@ -697,16 +787,26 @@ module kq_meas_tb;
   // ===========================================================================
 
   int resets;
+  int last_announce[NumChannels];
+  int quiet_until  [NumChannels];
 
-  task automatic random_run(int cycles, int request_percent, int bit_span);
+  // A channel cut in H + 1 announced nothing in H, and stays quiet until a
+  // new start.
+  task automatic random_run(int cycles, int request_percent, int bit_span, int cut_per_mille);
     logic input_index;
     bit_t bit_index;
 
     for (int k = 0; k < cycles; k++) begin
       for (int c = 0; c < NumChannels; c++) begin
-        if ($urandom_range(99) < request_percent) begin
+        if (rst_n && cycle > quiet_until[c] && last_announce[c] < cycle - 1 && $urandom_range(
+                999
+            ) < cut_per_mille) begin
+          cut[c] = 1'b1;
+          quiet_until[c] = cycle + 20;
+        end else if (cycle > quiet_until[c] && $urandom_range(99) < request_percent) begin
+          last_announce[c] = cycle;
           input_index = 1'($urandom);
-          bit_index   = bit_t'($urandom_range(bit_span - 1));
+          bit_index = bit_t'($urandom_range(bit_span - 1));
           request(channel_t'(c), input_index, bit_index, $urandom_range(1, MaxWindow));
         end
       end
@@ -743,7 +843,9 @@ module kq_meas_tb;
     string text;
     text = $sformatf("%0d accepted", model.accepted_total);
     text = {text, $sformatf(", %0d stale", model.stale_total)};
-    text = {text, $sformatf(", %0d kept pending", model.kept_pending)};
+    text = {text, $sformatf(", %0d cut before the start", model.killed_total)};
+    text = {text, $sformatf(", %0d windows cut", model.cut_total)};
+    text = {text, $sformatf(", %0d bursts of eight", model.burst_total)};
     text = {text, $sformatf(", %0d tag wraps", model.tag_wraps)};
     text = {text, $sformatf(", %0d resets", resets)};
     text = {text, $sformatf(", %0d busy", model.code_total[0])};
@@ -754,30 +856,35 @@ module kq_meas_tb;
   initial begin
     errors       = 0;
     resets       = 0;
-    busy_next    = '0;
+    busy_ahead   = '0;
     result_valid = '0;
     model        = new();
+    for (int c = 0; c < NumChannels; c++) begin
+      last_announce[c] = -10;
+      quiet_until[c]   = -10;
+    end
 
     reset_unit();
     case_basic();
+    case_eight_rejected();
     case_input_collision();
-    case_bit_collision();
-    case_busy_and_modes();
+    case_busy();
+    case_cut();
+    case_readout_reset();
     case_stale();
     case_owner_near_delivery();
-    case_tag_wrap();
-    case_counter_clear();
     case_default();
 
     reset_unit();
     for (int i = 0; i < NumInputs; i++) begin
       ro_delay[i] = MinRoDelay + $urandom_range(3);
     end
-    random_run(20000, 6, NumResultBits);
-    random_run(20000, 15, 6);
-    random_run(20000, 3, 3);
+    random_run(20000, 6, NumResultBits, 2);
+    random_run(20000, 15, 6, 5);
+    random_run(20000, 3, 3, 10);
 
-    if (model.accepted_total < 1000 || model.stale_total < 100 || model.kept_pending < 10 ||
+    if (model.accepted_total < 1000 || model.stale_total < 100 || model.killed_total < 10 ||
+        model.cut_total < 10 || model.burst_total == 0 ||
         model.code_total[0] < 100 || model.code_total[1] < 100 || model.code_total[2] < 50 ||
         model.tag_wraps == 0 || resets == 0) begin
       fail($sformatf("too little coverage: %s", coverage_text()));

@@ -6,7 +6,7 @@
 set -uo pipefail
 
 here=dv/unit/meas
-build=build/unit/meas
+build=${BUILD_DIR:-build/unit/meas}
 bench=kq_meas_tb
 
 # Build

@@ -15,6 +15,16 @@ module kq_errlog_tb;
   localparam int MinCover = 50;
   localparam int Words = 8;
 
+  localparam int NumMeasLanes = NumChannels + NumInputs;
+  localparam int LaneTimebase = NumChannels;
+  localparam int LaneTrigger = LaneTimebase + 1;
+  localparam int LaneHostReg = LaneTrigger + NumTriggers;
+  localparam int LaneHostMem = LaneHostReg + 1;
+  localparam int LaneReadout = LaneHostMem + 1;
+  localparam int LaneMeas = LaneReadout + NumInputs;
+  localparam int LaneCapture = LaneMeas + NumMeasLanes;
+  localparam int NumLanes = LaneCapture + 1;
+
   localparam logic [15:0] Window = RegErrlogBase;
   localparam logic [RegDataWidth-1:0] DropsMax = '1;
 
@@ -32,11 +42,19 @@ module kq_errlog_tb;
 
   time_t                          now;
   logic                           irq_o;
-  logic      [ NumErrSources-1:0] event_valid;
-  err_code_e                      event_code  [NumErrSources];
-  logic      [ErrDetailWidth-1:0] event_detail[NumErrSources];
+  logic      [      NumLanes-1:0] event_valid;
+  err_code_e                      event_code  [NumLanes];
+  logic      [ErrDetailWidth-1:0] event_detail[NumLanes];
 
-  kq_err_if sources[NumErrSources] ();
+  kq_err_if lanes[NumLanes] ();
+  kq_err_if channel_err[NumChannels] ();
+  kq_err_if timebase_err ();
+  kq_err_if trigger_err[NumTriggers] ();
+  kq_err_if host_reg_err ();
+  kq_err_if host_mem_err ();
+  kq_err_if readout_err[NumInputs] ();
+  kq_err_if meas_err[NumMeasLanes] ();
+  kq_err_if capture_err ();
   kq_reg_if regs ();
   kq_run_if run ();
 
@@ -44,7 +62,14 @@ module kq_errlog_tb;
       .clk              (clk),
       .rst_n            (rst_n),
       .now              (now),
-      .sources          (sources),
+      .channels         (channel_err),
+      .timebase         (timebase_err),
+      .triggers         (trigger_err),
+      .host_reg         (host_reg_err),
+      .host_mem         (host_mem_err),
+      .readout          (readout_err),
+      .meas             (meas_err),
+      .capture          (capture_err),
       .regs             (regs),
       .run              (run),
       .capture_threshold(1'b0),
@@ -53,11 +78,50 @@ module kq_errlog_tb;
       .irq_o            (irq_o)
   );
 
-  for (genvar s = 0; s < NumErrSources; s++) begin : g_source
-    assign sources[s].valid  = event_valid[s];
-    assign sources[s].code   = event_code[s];
-    assign sources[s].detail = event_detail[s];
+  // Lanes in the order of the specification's lane table
+  for (genvar c = 0; c < NumChannels; c++) begin : g_channel
+    assign channel_err[c].valid  = event_valid[c];
+    assign channel_err[c].code   = event_code[c];
+    assign channel_err[c].detail = event_detail[c];
   end
+  for (genvar n = 0; n < NumTriggers; n++) begin : g_trigger
+    assign trigger_err[n].valid  = event_valid[LaneTrigger+n];
+    assign trigger_err[n].code   = event_code[LaneTrigger+n];
+    assign trigger_err[n].detail = event_detail[LaneTrigger+n];
+  end
+  for (genvar i = 0; i < NumInputs; i++) begin : g_readout
+    assign readout_err[i].valid  = event_valid[LaneReadout+i];
+    assign readout_err[i].code   = event_code[LaneReadout+i];
+    assign readout_err[i].detail = event_detail[LaneReadout+i];
+  end
+  for (genvar m = 0; m < NumMeasLanes; m++) begin : g_meas
+    assign meas_err[m].valid  = event_valid[LaneMeas+m];
+    assign meas_err[m].code   = event_code[LaneMeas+m];
+    assign meas_err[m].detail = event_detail[LaneMeas+m];
+  end
+  assign timebase_err.valid  = event_valid[LaneTimebase];
+  assign timebase_err.code   = event_code[LaneTimebase];
+  assign timebase_err.detail = event_detail[LaneTimebase];
+  assign host_reg_err.valid  = event_valid[LaneHostReg];
+  assign host_reg_err.code   = event_code[LaneHostReg];
+  assign host_reg_err.detail = event_detail[LaneHostReg];
+  assign host_mem_err.valid  = event_valid[LaneHostMem];
+  assign host_mem_err.code   = event_code[LaneHostMem];
+  assign host_mem_err.detail = event_detail[LaneHostMem];
+  assign capture_err.valid   = event_valid[LaneCapture];
+  assign capture_err.code    = event_code[LaneCapture];
+  assign capture_err.detail  = event_detail[LaneCapture];
+
+  function automatic int lane_source(int lane);
+    if (lane < LaneTimebase) return lane;
+    if (lane < LaneTrigger) return int'(SRC_TIMEBASE);
+    if (lane < LaneHostReg) return int'(SRC_TRIGGER);
+    if (lane < LaneHostMem) return int'(SRC_HOST_REG);
+    if (lane < LaneReadout) return int'(SRC_HOST_MEM);
+    if (lane < LaneMeas) return int'(SRC_RO0) + lane - LaneReadout;
+    if (lane < LaneCapture) return int'(SRC_MEAS);
+    return int'(SRC_CAPTURE);
+  endfunction
 
   // ===========================================================================
   // Clock and watchdog
@@ -80,9 +144,9 @@ module kq_errlog_tb;
   // Reference model
   // ===========================================================================
 
-  bit                          occupied        [NumErrSources];
-  record_t                     slot            [NumErrSources];
-  record_t                     log_queue       [            $];
+  bit                          occupied        [NumLanes];
+  record_t                     slot            [NumLanes];
+  record_t                     log_queue       [       $];
   int                          last_grant;
   logic    [ RegDataWidth-1:0] drops;
   int                          drop_last;
@@ -98,7 +162,7 @@ module kq_errlog_tb;
   logic    [ RegDataWidth-1:0] expect_rdata;
   bit                          checking;
 
-  int                          event_percent   [NumErrSources];
+  int                          event_percent   [NumLanes];
   int                          pop_percent;
   int                          request_percent;
   int                          drop_cover;
@@ -110,11 +174,11 @@ module kq_errlog_tb;
   int                          refill_cover;
 
   task automatic reset_model();
-    for (int s = 0; s < NumErrSources; s++) begin
-      occupied[s] = 1'b0;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      occupied[lane] = 1'b0;
     end
     log_queue.delete();
-    last_grant   = NumErrSources - 1;
+    last_grant   = NumLanes - 1;
     drops        = '0;
     drop_last    = 0;
     sticky       = '0;
@@ -152,15 +216,66 @@ module kq_errlog_tb;
   endtask
 
   // ===========================================================================
+  // Bursts
+  // ===========================================================================
+
+  // Every event of a burst must take its lane's slot or count as a drop.
+  int burst_at;
+  int burst_kind;
+  int burst_first;
+  int burst_count;
+  int burst_drops;
+  int burst_total;
+  int burst_whole;
+  bit burst_due;
+
+  task automatic burst_check(int first, int count);
+    burst_due   = 1'b1;
+    burst_first = first;
+    burst_count = count;
+  endtask
+
+  logic [NumLanes-1:0] take_seen;
+  logic [NumLanes-1:0] drop_seen;
+  bit                  burst_seen;
+
+  always @(posedge clk) begin
+    take_seen  <= u_dut.take;
+    drop_seen  <= u_dut.drop;
+    burst_seen <= burst_due && rst_n;
+    burst_due  <= 1'b0;
+  end
+
+  task automatic burst_result();
+    int taken;
+    int dropped;
+    taken   = 0;
+    dropped = 0;
+    for (int lane = burst_first; lane < burst_first + burst_count; lane++) begin
+      taken += int'(take_seen[lane]);
+      dropped += int'(drop_seen[lane]);
+    end
+    if (taken + dropped != burst_count) begin
+      $display("FAIL cycle %0d: burst of %0d events on lanes %0d up gave %0d slots and %0d drops",
+               cycle, burst_count, burst_first, taken, dropped);
+      errors++;
+    end
+    burst_total++;
+    burst_whole += int'(taken == burst_count);
+  endtask
+
+  // ===========================================================================
   // Stimulus and model step
   // ===========================================================================
 
   initial begin
     int                          storm;
+    bit                          burst_now;
     logic                        full;
     logic                        empty;
     logic                        pop;
-    logic    [NumErrSources-1:0] pending;
+    logic    [     NumLanes-1:0] pending;
+    logic    [NumErrSources-1:0] source_event;
     int                          grant;
     int                          word;
     logic    [              7:0] offset;
@@ -176,6 +291,11 @@ module kq_errlog_tb;
     record_t                     entry;
 
     checking        = 1'b0;
+    burst_at        = 100;
+    burst_kind      = 0;
+    burst_drops     = 0;
+    burst_total     = 0;
+    burst_whole     = 0;
     pop_percent     = 50;
     request_percent = 50;
     drop_cover      = 0;
@@ -196,10 +316,10 @@ module kq_errlog_tb;
     regs.addr       = '0;
     regs.wdata      = '0;
     regs.wstrb      = '1;
-    for (int s = 0; s < NumErrSources; s++) begin
-      event_percent[s] = 10;
-      event_code[s]    = ERR_NONE;
-      event_detail[s]  = '0;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      event_percent[lane] = 10;
+      event_code[lane]    = ERR_NONE;
+      event_detail[lane]  = '0;
     end
     reset_model();
 
@@ -207,6 +327,9 @@ module kq_errlog_tb;
       @(negedge clk);
       if (checking) begin
         check_outputs();
+      end
+      if (burst_seen) begin
+        burst_result();
       end
 
       // Reset, with the time base restarted anywhere, near the wrap included
@@ -225,22 +348,39 @@ module kq_errlog_tb;
         pop_percent     = $urandom_range(0, 100);
         request_percent = $urandom_range(10, 100);
         storm           = $urandom_range(2);
-        for (int s = 0; s < NumErrSources; s++) begin
-          event_percent[s] = $urandom_range(0, 2);
+        for (int lane = 0; lane < NumLanes; lane++) begin
+          event_percent[lane] = $urandom_range(0, 2);
           if (storm == 2 && $urandom_range(3) == 0) begin
-            event_percent[s] = $urandom_range(0, 60);
+            event_percent[lane] = $urandom_range(0, 60);
           end
         end
         if (storm == 1) begin
-          event_percent[$urandom_range(NumErrSources-1)] = $urandom_range(10, 40);
+          event_percent[$urandom_range(NumLanes-1)] = $urandom_range(10, 40);
         end
       end
 
       // Events
-      for (int s = 0; s < NumErrSources; s++) begin
-        event_valid[s]  = rst_n && ($urandom_range(99) < event_percent[s]);
-        event_code[s]   = err_code_e'($urandom_range(255));
-        event_detail[s] = ErrDetailWidth'($urandom);
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        event_valid[lane]  = rst_n && ($urandom_range(99) < event_percent[lane]);
+        event_code[lane]   = err_code_e'($urandom_range(255));
+        event_detail[lane] = ErrDetailWidth'($urandom);
+      end
+
+      // Bursts on the lanes of one source: the eight RDO lanes of the
+      // measurement unit or the four trigger lanes in one cycle
+      burst_now = burst_at == cycle;
+      if (burst_now) begin
+        burst_first = (burst_kind == 0) ? LaneMeas : LaneTrigger;
+        burst_count = (burst_kind == 0) ? NumChannels : NumTriggers;
+        for (int lane = burst_first; lane < burst_first + burst_count; lane++) begin
+          event_valid[lane] = rst_n;
+        end
+        burst_check(burst_first, burst_count);
+      end
+
+      if (burst_now) begin
+        burst_at   = cycle + $urandom_range(200, 600);
+        burst_kind = 1 - burst_kind;
       end
 
       // Channel states
@@ -274,14 +414,14 @@ module kq_errlog_tb;
       // Arbiter
       full  = log_queue.size() == LogDepth;
       empty = log_queue.size() == 0;
-      for (int s = 0; s < NumErrSources; s++) begin
-        pending[s] = occupied[s];
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        pending[lane] = occupied[lane];
       end
       grant = -1;
       if (!full) begin
-        for (int step = 1; step <= NumErrSources; step++) begin
-          if (grant < 0 && pending[(last_grant+step)%NumErrSources]) begin
-            grant = (last_grant + step) % NumErrSources;
+        for (int step = 1; step <= NumLanes; step++) begin
+          if (grant < 0 && pending[(last_grant+step)%NumLanes]) begin
+            grant = (last_grant + step) % NumLanes;
           end
         end
       end
@@ -356,26 +496,29 @@ module kq_errlog_tb;
       end
 
       // Slots and drops
-      drop_count = 0;
-      for (int s = 0; s < NumErrSources; s++) begin
-        if (event_valid[s]) begin
-          if (occupied[s]) begin
+      drop_count   = 0;
+      source_event = '0;
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (event_valid[lane]) begin
+          source_event[lane_source(lane)] = 1'b1;
+          if (occupied[lane]) begin
             drop_count++;
           end else begin
-            entry.stamp  = now - 1'b1;
-            entry.source = s;
-            entry.code   = event_code[s];
-            entry.detail = event_detail[s];
-            slot[s]      = entry;
-            occupied[s]  = 1'b1;
+            entry.stamp    = now - 1'b1;
+            entry.source   = lane_source(lane);
+            entry.code     = event_code[lane];
+            entry.detail   = event_detail[lane];
+            slot[lane]     = entry;
+            occupied[lane] = 1'b1;
           end
         end
       end
+      burst_drops += burst_now ? drop_count : 0;
       drop_cover += drop_count;
       drops_sum    = (drops_clear ? '0 : {1'b0, drops}) + (RegDataWidth + 1)'(drop_last);
       drops        = drops_sum[RegDataWidth] ? DropsMax : drops_sum[RegDataWidth-1:0];
       drop_last    = drop_count;
-      sticky       = (sticky & ~sticky_clear) | event_valid;
+      sticky       = (sticky & ~sticky_clear) | source_event;
 
       // Interrupt
       expect_irq   = |(irq_status & enable_before);
@@ -403,9 +546,11 @@ module kq_errlog_tb;
     $display("drops %0d, full cycles %0d, pops %0d, pop with push %0d, contention %0d", drop_cover,
              full_cover, pop_cover, both_cover, contend_cover);
     $display("slot refilled while draining %0d, interrupt causes %0d", refill_cover, irq_cover);
+    $display("bursts %0d, all recorded %0d, events counted as drops %0d", burst_total, burst_whole,
+             burst_drops);
     if (drop_cover < MinCover || full_cover < MinCover || pop_cover < MinCover ||
         both_cover < MinCover || contend_cover < MinCover || irq_cover < MinCover ||
-        refill_cover < MinCover) begin
+        refill_cover < MinCover || burst_total < MinCover || burst_whole < MinCover) begin
       $display("FAIL kq_errlog_tb: coverage below %0d", MinCover);
       errors++;
     end

@@ -21,6 +21,9 @@ module kq_timebase_tb;
   localparam logic [15:0] Window = RegTimebaseBase;
   localparam time_t HalfRange = time_t'(1) << (TimeWidth - 1);
   localparam time_t StartLead = time_t'(LStart);
+  localparam int GoLeadCycles = LAnn + 3;
+  localparam time_t GoLead = time_t'(GoLeadCycles);
+  localparam int ClearLag = LAnn + 1;
 
   typedef logic [NumChannels-1:0] channel_mask_t;
   typedef logic [NumInputs-1:0] input_mask_t;
@@ -121,6 +124,7 @@ module kq_timebase_tb;
 
   accept_t              accept_at       [int];
   refusal_t             refusal_at      [int];
+  input_mask_t          ro_clear_at     [int];
   channel_mask_t        expect_prime;
   channel_mask_t        expect_go;
   channel_mask_t        expect_clear;
@@ -172,6 +176,7 @@ module kq_timebase_tb;
     gap             = RequestGap;
     jump_at         = (cycle < ResetCycles || $urandom_range(1) == 0) ? cycle + JumpDelay : -1;
     accept_at.delete();
+    ro_clear_at.delete();
     refusal_at.delete();
     for (int c = 0; c < NumChannels; c++) begin
       state_next[c]    = CH_IDLE;
@@ -455,7 +460,7 @@ module kq_timebase_tb;
             accepted.mask = mask;
             accepted.clear = clear;
             accepted.ro_clear = regs.wdata[StartRoClearLsb+:NumInputs];
-            accepted.go_time = (absolute ? start_time : model_now + StartLead - 1'b1) - time_t'(2);
+            accepted.go_time = (absolute ? start_time : model_now + StartLead - 1'b1) - GoLead;
             accept_at[cycle+2] = accepted;
             cover_accept++;
           end else begin
@@ -485,13 +490,19 @@ module kq_timebase_tb;
           pending[c]   = 1'b0;
         end
       end
+      // The readout clear follows go by L_ANN+1 cycles.
       expect_clear = '0;
-      expect_ro_clear = '0;
       for (int c = 0; c < NumChannels; c++) begin
         expect_clear[c] = expect_go[c] && pending_clear[c];
         if (expect_go[c]) begin
-          expect_ro_clear |= pending_ro[c];
+          ro_clear_at[cycle+1+ClearLag] = (ro_clear_at.exists(cycle + 1 + ClearLag) ?
+                                           ro_clear_at[cycle+1+ClearLag] : '0) | pending_ro[c];
         end
+      end
+      expect_ro_clear = '0;
+      if (ro_clear_at.exists(cycle + 1)) begin
+        expect_ro_clear = ro_clear_at[cycle+1];
+        ro_clear_at.delete(cycle + 1);
       end
       if (accept_at.exists(cycle)) begin
         accepted = accept_at[cycle];

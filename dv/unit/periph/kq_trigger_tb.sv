@@ -16,10 +16,12 @@ module kq_trigger_tb;
 
   localparam logic [15:0] Window = RegTriggerBase;
 
-  logic                   clk;
-  logic                   rst_n;
-  int                     cycle;
-  int                     errors;
+  logic clk;
+  logic rst_n;
+  int   cycle;
+  int   errors;
+
+  localparam int MinAllCover = 10;
 
   logic [NumTriggers-1:0] trig_i;
   logic [NumTriggers-1:0] waiting  [NumChannels];
@@ -27,7 +29,17 @@ module kq_trigger_tb;
 
   kq_reg_if regs ();
   kq_trig_if trigs[NumChannels] ();
-  kq_err_if err ();
+  kq_err_if err[NumTriggers] ();
+
+  logic      [   NumTriggers-1:0] lane_valid;
+  err_code_e                      lane_code  [NumTriggers];
+  logic      [ErrDetailWidth-1:0] lane_detail[NumTriggers];
+
+  for (genvar n = 0; n < NumTriggers; n++) begin : g_lane
+    assign lane_valid[n]  = err[n].valid;
+    assign lane_code[n]   = err[n].code;
+    assign lane_detail[n] = err[n].detail;
+  end
 
   kq_trigger u_dut (
       .clk   (clk),
@@ -64,31 +76,31 @@ module kq_trigger_tb;
   // Reference model
   // ===========================================================================
 
-  logic [   NumTriggers-1:0] sync_first;
-  logic [   NumTriggers-1:0] level;
-  logic [   NumTriggers-1:0] level_last;
-  logic [   NumTriggers-1:0] filtered;
-  int                        stable          [NumTriggers];
-  logic [     WidthBits-1:0] width           [NumTriggers];
-  logic [  RegDataWidth-1:0] glitch_count    [NumTriggers];
+  logic [ NumTriggers-1:0] sync_first;
+  logic [ NumTriggers-1:0] level;
+  logic [ NumTriggers-1:0] level_last;
+  logic [ NumTriggers-1:0] filtered;
+  int                      stable          [NumTriggers];
+  logic [   WidthBits-1:0] width           [NumTriggers];
+  logic [RegDataWidth-1:0] glitch_count    [NumTriggers];
 
-  logic [   NumTriggers-1:0] expect_edge;
-  logic                      expect_err;
-  logic [ErrDetailWidth-1:0] expect_detail;
-  logic                      expect_ack;
-  logic                      expect_error;
-  logic [  RegDataWidth-1:0] expect_rdata;
-  bit                        checking;
+  logic [ NumTriggers-1:0] expect_edge;
+  logic [ NumTriggers-1:0] expect_err;
+  logic                    expect_ack;
+  logic                    expect_error;
+  logic [RegDataWidth-1:0] expect_rdata;
+  bit                      checking;
 
   // stimulus and coverage
-  int                        hold            [NumTriggers];
-  int                        glitch_cover    [          2];
-  int                        flip_cover      [          2];
-  int                        lock_cover;
-  int                        clear_cover;
-  int                        multi_cover;
-  int                        request_percent;
-  int                        waiting_percent;
+  int                      hold            [NumTriggers];
+  int                      glitch_cover    [          2];
+  int                      flip_cover      [          2];
+  int                      lock_cover;
+  int                      clear_cover;
+  int                      multi_cover;
+  int                      all_cover;
+  int                      request_percent;
+  int                      waiting_percent;
 
   function automatic int effective_width(logic [WidthBits-1:0] value);
     return (value == '0) ? 1 : int'(value);
@@ -118,16 +130,15 @@ module kq_trigger_tb;
   endfunction
 
   task automatic reset_model();
-    sync_first    = '0;
-    level         = '0;
-    level_last    = '0;
-    filtered      = '0;
-    expect_edge   = '0;
-    expect_err    = 1'b0;
-    expect_detail = '0;
-    expect_ack    = 1'b0;
-    expect_error  = 1'b0;
-    expect_rdata  = '0;
+    sync_first   = '0;
+    level        = '0;
+    level_last   = '0;
+    filtered     = '0;
+    expect_edge  = '0;
+    expect_err   = '0;
+    expect_ack   = 1'b0;
+    expect_error = 1'b0;
+    expect_rdata = '0;
     for (int n = 0; n < NumTriggers; n++) begin
       stable[n]       = 0;
       width[n]        = WidthBits'(1);
@@ -143,11 +154,13 @@ module kq_trigger_tb;
         errors++;
       end
     end
-    if (err.valid !== expect_err ||
-        (expect_err && (err.detail !== expect_detail || err.code !== ERR_TRIGGER_GLITCH))) begin
-      $display("FAIL cycle %0d: err valid %b code %h detail %0d, expected valid %b detail %0d",
-               cycle, err.valid, err.code, err.detail, expect_err, expect_detail);
-      errors++;
+    for (int n = 0; n < NumTriggers; n++) begin
+      if (lane_valid[n] !== expect_err[n] || (expect_err[n] &&
+          (lane_detail[n] !== ErrDetailWidth'(n) || lane_code[n] !== ERR_TRIGGER_GLITCH))) begin
+        $display("FAIL cycle %0d: lane %0d valid %b code %h detail %0d, expected valid %b", cycle,
+                 n, lane_valid[n], lane_code[n], lane_detail[n], expect_err[n]);
+        errors++;
+      end
     end
     if (regs.ack !== expect_ack || (expect_ack && (regs.error !== expect_error ||
         regs.rdata !== expect_rdata ||
@@ -173,6 +186,7 @@ module kq_trigger_tb;
     logic [            7:0] offset;
     int                     word;
     int                     run_before;
+    logic                   settled;
 
     checking        = 1'b0;
     request_percent = RequestPercent;
@@ -180,6 +194,7 @@ module kq_trigger_tb;
     lock_cover      = 0;
     clear_cover     = 0;
     multi_cover     = 0;
+    all_cover       = 0;
     glitch_cover    = '{0, 0};
     flip_cover      = '{0, 0};
     trig_i          = '0;
@@ -217,6 +232,19 @@ module kq_trigger_tb;
         if (hold[n] <= 0) begin
           trig_i[n] = !trig_i[n];
           hold[n]   = draw_hold(width[n]);
+        end
+      end
+
+      // Now and then a one-cycle pulse on all four lines together, from a
+      // settled state with every filter wider than one cycle
+      settled = trig_i == filtered && sync_first == filtered && level == filtered;
+      for (int n = 0; n < NumTriggers; n++) begin
+        settled &= effective_width(width[n]) > 1 && hold[n] > 1;
+      end
+      if (settled && $urandom_range(15) == 0) begin
+        for (int n = 0; n < NumTriggers; n++) begin
+          trig_i[n] = !trig_i[n];
+          hold[n]   = 1;
         end
       end
 
@@ -317,14 +345,12 @@ module kq_trigger_tb;
         width[n] = width_next[n];
       end
       expect_edge = flip & level;
-      expect_err  = glitch != '0;
+      expect_err  = glitch;
       if ($countones(glitch) > 1) begin
         multi_cover++;
       end
-      for (int n = NumTriggers - 1; n >= 0; n--) begin
-        if (glitch[n]) begin
-          expect_detail = ErrDetailWidth'(n);
-        end
+      if (glitch == '1) begin
+        all_cover++;
       end
       level_last = level;
       level      = sync_first;
@@ -345,12 +371,12 @@ module kq_trigger_tb;
 
     $display("glitches of W-1: %0d low, %0d high; flips after W: %0d low, %0d high",
              glitch_cover[0], glitch_cover[1], flip_cover[0], flip_cover[1]);
-    $display("locked writes: %0d, counter clears: %0d, glitches together: %0d", lock_cover,
-             clear_cover, multi_cover);
+    $display("locked writes: %0d, counter clears: %0d, glitches together: %0d, all four: %0d",
+             lock_cover, clear_cover, multi_cover, all_cover);
     if (glitch_cover[0] < MinCover || glitch_cover[1] < MinCover ||
         flip_cover[0] < MinCover || flip_cover[1] < MinCover ||
         lock_cover < MinCover || clear_cover < MinCover ||
-        multi_cover < MinCover) begin
+        multi_cover < MinCover || all_cover < MinAllCover) begin
       $display("FAIL kq_trigger_tb: coverage below %0d", MinCover);
       errors++;
     end

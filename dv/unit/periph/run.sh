@@ -3,13 +3,13 @@
 # run.sh : build a peripheral testbench and run its seeds
 # =============================================================================
 # Usage: dv/unit/periph/run.sh BENCH SEED...  (from the repository root)
-# Exit status 3 means the bench did not build. PERIPH_BUILD moves the build.
+# Exit status 3 means the bench did not build. PERIPH_BUILD or BUILD_DIR moves the build.
 
 set -uo pipefail
 
 bench=$1
 shift
-build=${PERIPH_BUILD:-build/unit/periph}/$bench
+build=${PERIPH_BUILD:-${BUILD_DIR:-build/unit/periph}}/$bench
 
 # Build
 mkdir -p "$build"

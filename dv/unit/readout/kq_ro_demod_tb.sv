@@ -74,9 +74,7 @@ module kq_ro_demod_tb;
   logic [4:0] status_last;
 
   function automatic logic [4:0] status_now();
-    return {
-      in_reset, window_open, window_bus.in_reset, window_bus.update_mode, window_bus.busy_next
-    };
+    return {in_reset, window_open, window_bus.in_reset, window_bus.update_mode, u_demod.busy_next};
   endfunction
 
   function automatic void record(input int trace, input int cycle);
@@ -148,6 +146,7 @@ module kq_ro_demod_tb;
     window_bus.disc_set   = '0;
     window_bus.window     = '0;
     window_bus.tag        = '0;
+    window_bus.cut        = 1'b0;
     reg_bus.valid         = 1'b0;
     reg_bus.write         = 1'b0;
     reg_bus.addr          = '0;

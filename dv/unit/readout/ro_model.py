@@ -31,6 +31,7 @@ COMMAND_EFFECT = 2
 RSP_LATENCY = 2
 
 ERR_RDO_CLEAR = 0x16
+ERR_RDO_CUT = 0x17
 ERR_REG_LOCKED = 0x28
 ERR_REG_VALUE = 0x29
 
@@ -390,9 +391,14 @@ class Reference:
         self.weights_shared = True
         for first, _ in self.resets:
             if window.start <= first <= window.end:
-                window.end = first
-                window.reset_ended = True
+                self.end_by_reset(window, first)
         self.windows.append(window)
+
+    def end_by_reset(self, window, first):
+        # The window ends in the first reset cycle and is logged in the next.
+        window.end = first
+        window.reset_ended = True
+        self.errors[first + 1] = (ERR_RDO_CUT, window.bit)
 
     def decode(self, offset):
         if offset in (MODE, RO_DELAY, NCO_FREQ, STATUS, CMD):
@@ -450,8 +456,7 @@ class Reference:
             self.resets.append((first, first + RESET_CYCLES - 1))
             for window in self.windows[-2:]:
                 if window.start <= first <= window.end:
-                    window.end = first
-                    window.reset_ended = True
+                    self.end_by_reset(window, first)
 
     def read(self, cycle, field, set_index):
         if set_index is not None:
@@ -519,7 +524,10 @@ class Reference:
     def clear_hits(self, window):
         # The clear acts in the cycle after its pulse. A window accepted in
         # that same cycle opens on the cleared phase and is left valid.
+        # A window that a reset ends in that cycle is logged only as a cut.
         for cycle in self.clears:
+            if window.reset_ended and window.end == cycle + 1:
+                continue
             if window.start < cycle + 1 <= window.end:
                 window.cleared = True
                 self.errors[cycle + 2] = (ERR_RDO_CLEAR, self.input_index)

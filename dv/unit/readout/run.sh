@@ -7,7 +7,7 @@ set -uo pipefail
 
 check=$1
 shift
-build=build/readout_tb/$check
+build=${BUILD_DIR:-build/readout_tb}/$check
 bench=$build/obj/Vkq_ro_demod_tb
 here=dv/unit/readout
 
