@@ -57,7 +57,7 @@ module kq_issue
 
   if (Stages < 1 || SyncResumeCycles < 1 || BarResumeCycles < 1 || LSwap < Lead + 5 ||
       LStart > 16 || LSync > 16 || LBar > 16 || LSwap > 16) begin : g_latency_check
-    $error("kq_issue: L_SYNC, L_BAR or L_SWAP too short for the lead of L_ANN + 1");
+    $error("kq_issue: L_START, L_SYNC, L_BAR or L_SWAP out of range for a lead of L_ANN + 1");
   end
 
   typedef enum logic [1:0] {
@@ -170,6 +170,7 @@ module kq_issue
   logic                       starts;
   logic                       stopping;
   logic                       stop_idle;
+  logic                       head_pulse;
   logic  [  TimeoutWidth-1:0] timeout_value;
 
   // Go is registered here, so the time base sends it one cycle before the
@@ -182,33 +183,34 @@ module kq_issue
   assign starts = take && !queue_empty && !head.halt;
   assign pop = starts;
 
+  assign head_pulse = (head.op == OP_STA) || (head.op == OP_STF) || (head.op == OP_STP) ||
+      (head.op == OP_STAP) || (head.op == OP_RDO);
   assign timeout_value = (head.timeout == '0) ? default_timeout : head.timeout;
 
   always_comb begin
-    decided = '0;
-    decided.valid = take;
-    decided.halt = underrun || illegal;
-    decided.halt_code = underrun ? ERR_QUEUE_UNDERRUN : head.halt_code;
-    decided.addr = underrun ? next_pc : head.pc;
-    decided.run_start = first;
+    decided              = '0;
+    decided.valid        = take;
+    decided.halt         = underrun || illegal;
+    decided.halt_code    = underrun ? ERR_QUEUE_UNDERRUN : head.halt_code;
+    decided.addr         = underrun ? next_pc : head.pc;
+    decided.run_start    = first;
     decided.frames_clear = first && go_clear;
-    decided.pulse        = (head.op == OP_STA) || (head.op == OP_STF) || (head.op == OP_STP) ||
-        (head.op == OP_STAP) || (head.op == OP_RDO);
-    decided.is_sync = head.op == OP_SYNC;
-    decided.is_bar = head.op == OP_BAR;
-    decided.is_end = head.op == OP_END;
-    decided.cond_mode = head.cond_mode;
-    decided.cond_bit = head.cond_bit;
-    decided.silent = head.silent;
-    decided.frame = head.frame;
-    decided.env = head.env;
-    decided.amp_upd = head.amp_upd;
-    decided.amp = head.amp;
-    decided.freq_upd = head.freq_upd;
-    decided.freq = head.freq;
-    decided.phase_upd = head.phase_upd;
-    decided.phase_add = head.phase_add;
-    decided.phase = head.phase;
+    decided.pulse        = head_pulse;
+    decided.is_sync      = head.op == OP_SYNC;
+    decided.is_bar       = head.op == OP_BAR;
+    decided.is_end       = head.op == OP_END;
+    decided.cond_mode    = head.cond_mode;
+    decided.cond_bit     = head.cond_bit;
+    decided.silent       = head.silent;
+    decided.frame        = head.frame;
+    decided.env          = head.env;
+    decided.amp_upd      = head.amp_upd;
+    decided.amp          = head.amp;
+    decided.freq_upd     = head.freq_upd;
+    decided.freq         = head.freq;
+    decided.phase_upd    = head.phase_upd;
+    decided.phase_add    = head.phase_add;
+    decided.phase        = head.phase;
   end
 
   // ===========================================================================
