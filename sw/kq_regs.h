@@ -45,10 +45,11 @@
 #define KQ_L_OUT         19u
 #define KQ_L_RESULT      10u
 #define KQ_L_DELIVER     2u
-#define KQ_L_START       12u
-#define KQ_L_SYNC        4u
-#define KQ_L_BAR         4u
-#define KQ_L_SWAP        6u
+#define KQ_L_ANN         3u
+#define KQ_L_START       15u
+#define KQ_L_SYNC        5u
+#define KQ_L_BAR         7u
+#define KQ_L_SWAP        9u
 #define KQ_L_REG         3u
 #define KQ_L_DRAIN       84u
 #define KQ_MIN_RO_DELAY  4u

@@ -12,7 +12,7 @@ module kq_channel_tb;
   localparam int RunCycleLimit = 1000;
 
   // Cycles from the prime pulse to go, as the time base sends them
-  localparam int PrimeToGo = LStart - LReg - 1;
+  localparam int PrimeToGo = LStart - LReg - LAnn - 2;
 
   // Identity runs first, then a matrix and FIR run, a DC run with the IIR and
   // a run whose gain and offset clip the first pulse
@@ -112,7 +112,7 @@ module kq_channel_tb;
       rdo.result_bit,
       rdo.disc_set,
       rdo.window,
-      rdo.start,
+      rdo.cut,
       bar.arrive,
       bar.mask,
       bar.timeout,
@@ -451,7 +451,7 @@ module kq_channel_tb;
     repeat (PrimeToGo - 1) @(negedge clk);
     start.go           = 1'b1;
     start.frames_clear = 1'b1;
-    first_start        = cycle + 1;
+    first_start        = cycle + LAnn + 2;
     @(negedge clk);
     start.go           = 1'b0;
     start.frames_clear = 1'b0;
