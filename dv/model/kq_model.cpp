@@ -180,6 +180,7 @@ void Model::begin_cycle() {
   for (int channel = 0; channel < NumChannels; ++channel) resolve_sync(channel);
   resolve_barriers();
   resolve_stops();
+  barrier_halts();
 
   // datapath
   for (int channel = 0; channel < NumChannels; ++channel) compute_samples(channel);
@@ -259,6 +260,7 @@ void Model::finish(int channel, unsigned final_state) {
   state.final_state = final_state;
   state.drain_end = cycle_ + LDrain;
   state.wait = WaitNone;
+  state.bar_halting = false;
 }
 
 void Model::halt(int channel, unsigned code, unsigned address, unsigned detail) {
@@ -560,19 +562,21 @@ void Model::resolve_sync(int channel) {
 }
 
 void Model::resolve_barriers() {
+  // A channel whose halt is decided no longer counts as an arrival.
   auto waiting = [&](int channel, unsigned mask) {
     const Channel& state = channels_[channel];
     return state.state == ChRunning && state.wait == WaitBar && state.bar_mask == mask &&
-           !state.stopping;
+           !state.stopping && !state.bar_halting;
   };
 
-  // A member counts as halted or stopped from the cycle its run ended that
-  // way until its next START, judged at the end of the previous cycle.
-  bool bad_before[NumChannels];
+  // decided halts taking effect
   for (int channel = 0; channel < NumChannels; ++channel) {
-    const Channel& state = channels_[channel];
-    bad_before[channel] = state.ended_bad && !(state.state == ChDraining &&
-                                               state.drain_end == cycle_ + LDrain);
+    Channel& state = channels_[channel];
+    if (!state.bar_halting || cycle_ != state.bar_halt_cycle) continue;
+    state.bar_halting = false;
+    if (state.state == ChRunning && state.wait == WaitBar) {
+      halt(channel, state.bar_halt_code, state.wait_addr, state.wait_addr);
+    }
   }
 
   bool complete[NumChannels] = {};
@@ -585,29 +589,35 @@ void Model::resolve_barriers() {
     }
     complete[channel] = all;
   }
+  for (int channel = 0; channel < NumChannels; ++channel) {
+    if (!complete[channel]) continue;
+    Channel& state = channels_[channel];
+    state.wait = WaitNone;
+    state.next_start = cycle_ + LBar;
+  }
+}
 
-  // Completion wins over a timeout in the same cycle.
+// Runs after the stops of the cycle, because a member counts as halted or
+// stopped from the cycle it ends in. Completion in the timeout cycle has
+// already released its members.
+void Model::barrier_halts() {
   for (int channel = 0; channel < NumChannels; ++channel) {
     Channel& state = channels_[channel];
-    if (complete[channel]) {
-      state.wait = WaitNone;
-      state.next_start = cycle_ + LBar;
-      continue;
-    }
-    if (state.state != ChRunning || state.wait != WaitBar) continue;
-    if (cycle_ == state.wait_deadline) {
-      halt(channel, ErrBarTimeout, state.wait_addr, state.wait_addr);
-      continue;
-    }
+    if (state.state != ChRunning || state.wait != WaitBar || state.bar_halting) continue;
     bool member_bad = false;
     for (int member = 0; member < NumChannels; ++member) {
-      if (member != channel && ((state.bar_mask >> member) & 1) && bad_before[member]) {
+      if (member != channel && ((state.bar_mask >> member) & 1) && channels_[member].ended_bad) {
         member_bad = true;
       }
     }
-    if (member_bad && cycle_ > state.wait_start) {
-      halt(channel, ErrBarMemberHalted, state.wait_addr, state.wait_addr);
+    if (member_bad) {
+      state.bar_halting = true;
+      state.bar_halt_code = ErrBarMemberHalted;
+    } else if (cycle_ == state.wait_deadline) {
+      state.bar_halting = true;
+      state.bar_halt_code = ErrBarTimeout;
     }
+    state.bar_halt_cycle = cycle_ + BarHaltDelay;
   }
 }
 

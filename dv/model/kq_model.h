@@ -192,6 +192,11 @@ class Model {
     unsigned sync_trigger = 0;
     unsigned bar_mask = 0;
 
+    // barrier halt decided, taking effect BarHaltDelay cycles later
+    bool bar_halting = false;
+    uint64_t bar_halt_cycle = 0;
+    unsigned bar_halt_code = 0;
+
     // run context
     int32_t amp = 0;
     unsigned frame = 0;
@@ -352,6 +357,7 @@ class Model {
   void execute(int channel, uint64_t word);
   void resolve_sync(int channel);
   void resolve_barriers();
+  void barrier_halts();
   void resolve_stops();
   void compute_samples(int channel);
   void execute_pulse(int channel, uint64_t word);
