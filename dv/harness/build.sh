@@ -11,7 +11,7 @@ sva_list=dv/kq_sva.f
 root=$(pwd)
 
 model=(dv/model/kq_isa.cpp dv/model/kq_dsp.cpp dv/model/kq_model.cpp dv/model/kq_model_host.cpp
-  dv/model/kq_model_readout.cpp)
+  dv/model/kq_model_readout.cpp dv/model/kq_model_rdo.cpp)
 bench=(dv/harness/kq_bench.cpp dv/harness/kq_axi.cpp dv/harness/kq_loader.cpp
   dv/harness/kq_script.cpp dv/harness/kq_random.cpp dv/harness/kq_latency.cpp
   dv/harness/kq_harness.cpp)

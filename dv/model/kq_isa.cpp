@@ -36,6 +36,7 @@ const std::map<unsigned, const char*>& error_names() {
       {ErrRdoCollision, "RDO_COLLISION"},
       {ErrRdoUpdateMode, "RDO_UPDATE_MODE"},
       {ErrRoClearInWindow, "RO_CLEAR_IN_WINDOW"},
+      {ErrRdoCut, "RDO_CUT"},
       {ErrTriggerGlitch, "TRIGGER_GLITCH"},
       {ErrStartTime, "START_TIME"},
       {ErrStartBusy, "START_BUSY"},

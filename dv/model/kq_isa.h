@@ -22,6 +22,7 @@ constexpr int NumInputs = 2;
 constexpr int Lanes = 4;
 constexpr int AdcLanes = 2;
 constexpr int NumErrSources = 16;
+constexpr int NumLogLanes = 28;
 constexpr int LogDepth = 16;
 constexpr int NumResultBits = 32;
 constexpr int NumDiscSets = 4;
@@ -85,6 +86,7 @@ enum ErrCode : unsigned {
   ErrRdoCollision    = 0x14,
   ErrRdoUpdateMode   = 0x15,
   ErrRoClearInWindow = 0x16,
+  ErrRdoCut          = 0x17,
   ErrTriggerGlitch   = 0x18,
   ErrStartTime       = 0x20,
   ErrStartBusy       = 0x21,

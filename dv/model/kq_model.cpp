@@ -172,8 +172,11 @@ void Model::begin_cycle() {
   // run control, with conditionals decided once the RDOs of the cycle have
   // set their pending flags and the results of the cycle are delivered
   for (int channel = 0; channel < NumChannels; ++channel) channel_issue(channel);
-  readout_issue();
+  rdo_arbitrate();
+  rdo_start();
+  readout_early_ends();
   readout_clear();
+  results_written();
   deliver_results();
   for (int channel = 0; channel < NumChannels; ++channel) decide(channel);
   apply_rules();
@@ -181,6 +184,7 @@ void Model::begin_cycle() {
   resolve_barriers();
   resolve_stops();
   barrier_halts();
+  rdo_announce();
 
   // datapath
   for (int channel = 0; channel < NumChannels; ++channel) compute_samples(channel);
@@ -273,6 +277,7 @@ void Model::halt(int channel, unsigned code, unsigned address, unsigned detail) 
   state.pc_reg = address & (ProgDepth - 1);
   state.ended_bad = true;
   log_event(static_cast<unsigned>(channel), code, detail);
+  rdo_cut(channel);
 }
 
 bool Model::start_command(uint32_t command) {
@@ -303,9 +308,18 @@ bool Model::start_command(uint32_t command) {
     delay = difference;
   }
 
+  // An RDO between its announcement and its start is left out of the test,
+  // because the stage at which a window counts as scheduled is not defined.
   const unsigned ro_clear = (command >> 12) & 3;
   for (int input = 0; input < NumInputs; ++input) {
-    if (((ro_clear >> input) & 1) && inputs_[input].window.active) {
+    if (!((ro_clear >> input) & 1)) continue;
+    for (const RdoEntry& entry : rdo_entries_) {
+      if (static_cast<int>(entry.input) == input) {
+        errors_.push_back("START clears readout input " + std::to_string(input) +
+                          " while an RDO on it is announced and not started");
+      }
+    }
+    if (inputs_[input].window.active) {
       log_event(SrcTimebase, ErrStartRoClear, mask);
       return false;
     }
@@ -360,21 +374,15 @@ void Model::channel_issue(int channel) {
   execute(channel, prog_[channel][state.bank][state.pc]);
 }
 
-void Model::execute(int channel, uint64_t word) {
-  Channel& state = channels_[channel];
+// Checks of an instruction, in the order of the specification. The first
+// failing check gives the code.
+unsigned Model::legality(int channel, uint64_t word, bool report) {
   const unsigned opcode = static_cast<unsigned>(field(word, 63, 60));
   const unsigned cond = static_cast<unsigned>(field(word, 56, 55));
   const unsigned bit = static_cast<unsigned>(field(word, 54, 50));
   const unsigned env = static_cast<unsigned>(field(word, 49, 44));
   const bool pulse = opcode >= OpSta && opcode <= OpStap;
-  const unsigned address = state.pc;
-  if (trace_) {
-    notes_.push_back("ch" + std::to_string(channel) + " time " + std::to_string(time_) +
-                     " bank " + std::to_string(state.bank) + " pc " + std::to_string(address) +
-                     ": " + disassemble(word));
-  }
 
-  // legality, in the order of the checks
   unsigned code = ErrNone;
   if (opcode < OpSta || opcode > OpEnd) code = ErrIllegalOpcode;
 
@@ -423,7 +431,7 @@ void Model::execute(int channel, uint64_t word) {
 
   if (code == ErrNone && (pulse || opcode == OpRdo) && env != 0) {
     const Descriptor entry = descriptor(env);
-    if (env <= env_count_ && (known_[MemDescBase / 8 + env] & 0x1f) != 0x1f) {
+    if (report && env <= env_count_ && (known_[MemDescBase / 8 + env] & 0x1f) != 0x1f) {
       errors_.push_back("channel " + std::to_string(channel) + " checks descriptor " +
                         std::to_string(env) + ", which holds no known value");
     }
@@ -437,6 +445,22 @@ void Model::execute(int channel, uint64_t word) {
     code = ErrShortEnd;
   }
 
+  return code;
+}
+
+void Model::execute(int channel, uint64_t word) {
+  Channel& state = channels_[channel];
+  const unsigned opcode = static_cast<unsigned>(field(word, 63, 60));
+  const unsigned cond = static_cast<unsigned>(field(word, 56, 55));
+  const bool pulse = opcode >= OpSta && opcode <= OpStap;
+  const unsigned address = state.pc;
+  if (trace_) {
+    notes_.push_back("ch" + std::to_string(channel) + " time " + std::to_string(time_) +
+                     " bank " + std::to_string(state.bank) + " pc " + std::to_string(address) +
+                     ": " + disassemble(word));
+  }
+
+  const unsigned code = legality(channel, word, true);
   if (code != ErrNone) {
     halt(channel, code, address, address);
     return;
@@ -462,12 +486,14 @@ void Model::execute(int channel, uint64_t word) {
         return;
       }
       if (opcode == OpRdo) {
-        RdoRequest& request = rdo_requests_[channel];
-        request.valid = true;
-        request.input = static_cast<unsigned>(field(word, 43, 43));
-        request.bit = bit;
-        request.set = static_cast<unsigned>(field(word, 42, 41));
-        request.window = duration;
+        bool announced = false;
+        for (const RdoEntry& entry : rdo_entries_) {
+          announced |= entry.channel == channel && entry.start == now;
+        }
+        if (!announced) {
+          errors_.push_back("channel " + std::to_string(channel) + " starts an RDO at instruction " +
+                            std::to_string(address) + " that the model did not announce");
+        }
       }
       execute_pulse(channel, word);
       return;
@@ -631,6 +657,7 @@ void Model::resolve_stops() {
     if (halted_now) continue;
     if (state.state == ChPrimed || state.state == ChRunning) {
       finish(channel, ChStopped);
+      rdo_cut(channel);
     } else if (state.state == ChDraining) {
       // A stop during the drain keeps the drain and reports STOPPED unless
       // the run halted.

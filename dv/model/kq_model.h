@@ -37,6 +37,7 @@ struct LogRecord {
   unsigned code = 0;
   unsigned alt_code = 0;  // a second code that is also correct, 0 for none
   unsigned detail = 0;
+  unsigned lane = 0;
 };
 
 // One result as handed to the outcome register
@@ -48,6 +49,7 @@ struct ShotRecord {
   bool value;
   bool invalid;
   bool rejected;
+  bool cut;  // cancelled by a halt, stop or readout reset
   int64_t sum_i;
   int64_t sum_q;
   int64_t decision;  // rounded discriminator value, or the filtered peak for charge sensing
@@ -250,6 +252,8 @@ class Model {
     bool blip = false;
     int64_t peak = 0;
     bool unknown = false;  // read a weight that holds no known value
+    int channel = -1;
+    uint64_t end_at = ~uint64_t{0};  // cycle a cut ends the window early
   };
 
   struct Input {
@@ -283,6 +287,37 @@ class Model {
     bool value;
     bool invalid;
     bool unknown;
+    int input;
+    bool stale;
+  };
+
+  // RDO from its announcement to its start cycle
+  enum Cancel { CancelNone, CancelCut, CancelReset };
+
+  struct RdoEntry {
+    int channel = 0;
+    uint64_t announce = 0;
+    uint64_t start = 0;
+    unsigned input = 0;
+    unsigned bit = 0;
+    unsigned set = 0;
+    uint64_t window = 0;
+    bool arbitrated = false;
+    bool owner = false;
+    unsigned code = ErrNone;  // rejection
+    uint64_t tag = 0;
+    Cancel cancel = CancelNone;
+    uint64_t cut_cycle = 0;
+    uint64_t end_at = ~uint64_t{0};
+  };
+
+  // Cycles in which an accepted RDO keeps its input busy, for arbitrations
+  // before free_from
+  struct BusySpan {
+    uint64_t from;
+    uint64_t to;
+    uint64_t free_from;
+    uint64_t tag;
   };
 
   struct Trigger {
@@ -365,8 +400,20 @@ class Model {
   // readout and measurement
   void readout_reset_state();
   void readout_clear();
-  void readout_issue();
   void readout_end();
+
+  // RDO announcement, arbitration and cancellation
+  unsigned legality(int channel, uint64_t word, bool report);
+  bool word_ahead(int channel, uint64_t start, uint64_t* word);
+  void rdo_announce();
+  void rdo_arbitrate();
+  void rdo_start();
+  void rdo_cut(int channel);
+  void readout_reset(int input);
+  void readout_early_ends();
+  void results_written();
+  bool rdo_scheduled(int input) const;
+  void end_window(int input, unsigned source, unsigned lane);
   void readout_sample(int input, int lane, int16_t sample);
   void readout_finish(int input);
   void deliver_results();
@@ -376,8 +423,8 @@ class Model {
   uint32_t readout_read(uint32_t address, RegResult* result);
   void readout_views(uint32_t views[4], uint32_t status[NumInputs]) const;
   bool readout_mapped(uint32_t address) const;
-  void post_result(unsigned bit, uint64_t tag, uint64_t write_cycle, bool value, bool invalid,
-                   bool unknown = false);
+  void post_result(int input, unsigned bit, uint64_t tag, uint64_t write_cycle, bool value,
+                   bool invalid, bool unknown = false);
   uint32_t unknown_bits() const;
   void compute_outputs();
   void record_locks();
@@ -391,6 +438,7 @@ class Model {
   void log_event(unsigned source, unsigned code, unsigned detail) {
     log_event(source, code, detail, time_, time_);
   }
+  void log_lane_event(unsigned lane, unsigned source, unsigned code, unsigned detail);
   uint64_t time_at(uint64_t cycle) const { return (time_ + cycle - cycle_) & TimeMask; }
 
   // memory
@@ -448,14 +496,8 @@ class Model {
   uint32_t rule_steps_[NumChannels][NumFrames] = {};
   std::vector<std::pair<uint64_t, unsigned>> ro_clears_;  // cycle and input mask
 
-  struct RdoRequest {
-    bool valid = false;
-    unsigned input = 0;
-    unsigned bit = 0;
-    unsigned set = 0;
-    uint64_t window = 0;
-  };
-  std::array<RdoRequest, NumChannels> rdo_requests_{};
+  std::vector<RdoEntry> rdo_entries_;
+  std::array<std::vector<BusySpan>, NumInputs> busy_spans_;
   // Bytes of each memory word that hold a value the model knows. Memories
   // are not reset, so every word starts unknown.
   std::vector<uint8_t> known_;
@@ -473,8 +515,8 @@ class Model {
   std::deque<std::pair<uint64_t, unsigned>> lock_history_;
 
   // error log
-  std::array<LogRecord, NumErrSources> log_slot_{};
-  std::array<bool, NumErrSources> log_slot_full_{};
+  std::array<LogRecord, NumLogLanes> log_slot_{};
+  std::array<bool, NumLogLanes> log_slot_full_{};
   std::deque<LogRecord> log_fifo_;
   std::vector<LogRecord> log_events_;
   unsigned log_pointer_ = 0;

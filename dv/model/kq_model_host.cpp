@@ -381,20 +381,30 @@ void Model::log_event(unsigned source, unsigned code, unsigned detail, uint64_t 
   record.source = source;
   record.code = code;
   record.detail = detail & 0xffff;
+  // default lanes, the measurement unit names its own
+  record.lane = source;
+  if (source == SrcTrigger) record.lane = SrcTrigger + (detail & 3);
+  if (source > SrcTrigger) record.lane = source + NumTriggers - 1;
+  if (source == SrcCapture) record.lane = NumLogLanes - 1;
   log_events_.push_back(record);
 }
 
-// An event fills its source slot in the next cycle, and the arbiter moves one
-// slot per cycle into the FIFO.
+void Model::log_lane_event(unsigned lane, unsigned source, unsigned code, unsigned detail) {
+  log_event(source, code, detail);
+  log_events_.back().lane = lane;
+}
+
+// An event fills its lane in the next cycle, and the arbiter moves one
+// lane per cycle into the FIFO.
 void Model::log_advance() {
   // arbiter
   if (log_count() < static_cast<size_t>(LogDepth)) {
-    for (int step = 0; step < NumErrSources; ++step) {
-      const unsigned source = (log_pointer_ + step) % NumErrSources;
-      if (log_slot_full_[source]) {
-        log_fifo_.push_back(log_slot_[source]);
-        log_slot_full_[source] = false;
-        log_pointer_ = (source + 1) % NumErrSources;
+    for (int step = 0; step < NumLogLanes; ++step) {
+      const unsigned lane = (log_pointer_ + step) % NumLogLanes;
+      if (log_slot_full_[lane]) {
+        log_fifo_.push_back(log_slot_[lane]);
+        log_slot_full_[lane] = false;
+        log_pointer_ = (lane + 1) % NumLogLanes;
         break;
       }
     }
@@ -403,11 +413,11 @@ void Model::log_advance() {
   // events of the previous cycle
   for (const LogRecord& record : log_events_) {
     log_sticky_ |= 1u << record.source;
-    if (log_slot_full_[record.source]) {
+    if (log_slot_full_[record.lane]) {
       if (log_drops_ != 0xffffffffu) ++log_drops_;
     } else {
-      log_slot_[record.source] = record;
-      log_slot_full_[record.source] = true;
+      log_slot_[record.lane] = record;
+      log_slot_full_[record.lane] = true;
     }
   }
   log_events_.clear();

@@ -44,7 +44,8 @@ void Model::readout_reset_state() {
   for (auto& steps : rule_steps_) {
     for (uint32_t& step : steps) step = 0;
   }
-  for (RdoRequest& request : rdo_requests_) request = RdoRequest();
+  rdo_entries_.clear();
+  for (auto& spans : busy_spans_) spans.clear();
 }
 
 void Model::adc_input(int input, int16_t lane0, int16_t lane1, bool oor) {
@@ -60,10 +61,10 @@ std::vector<ShotRecord> Model::take_shots() {
   return shots;
 }
 
-void Model::post_result(unsigned bit, uint64_t tag, uint64_t write_cycle, bool value, bool invalid,
-                        bool unknown) {
-  results_in_flight_.push_back(
-      {write_cycle, write_cycle + LDeliver, bit, tag, value && !invalid, invalid, unknown});
+void Model::post_result(int input, unsigned bit, uint64_t tag, uint64_t write_cycle, bool value,
+                        bool invalid, bool unknown) {
+  results_in_flight_.push_back({write_cycle, write_cycle + LDeliver, bit, tag, value && !invalid,
+                                invalid, unknown, input, false});
 }
 
 uint32_t Model::unknown_bits() const {
@@ -98,75 +99,7 @@ void Model::readout_clear() {
   }
 }
 
-// RDO arbitration. The lowest channel naming a bit owns it, and an owner sets
-// the pending flag and tag even when its readout is rejected.
-void Model::readout_issue() {
-  bool busy_before[NumInputs];
-  for (int input = 0; input < NumInputs; ++input) {
-    busy_before[input] = inputs_[input].window.active || cycle_ < inputs_[input].reset_end;
-  }
-  const std::array<RdoRequest, NumChannels> requests = rdo_requests_;
-  for (RdoRequest& request : rdo_requests_) request = RdoRequest();
-
-  for (int channel = 0; channel < NumChannels; ++channel) {
-    const RdoRequest& request = requests[channel];
-    if (!request.valid) continue;
-
-    bool owner = true;
-    bool input_taken = false;
-    for (int lower = 0; lower < channel; ++lower) {
-      const RdoRequest& other = requests[lower];
-      if (!other.valid) continue;
-      if (other.bit == request.bit) owner = false;
-      if (other.input == request.input) input_taken = true;
-    }
-    Input& state = inputs_[request.input];
-
-    unsigned code = ErrNone;
-    if (!owner) {
-      code = ErrRdoCollision;
-    } else if (busy_before[request.input]) {
-      code = ErrRdoBusy;
-    } else if (input_taken) {
-      code = ErrRdoCollision;
-    } else if (state.update) {
-      code = ErrRdoUpdateMode;
-    }
-
-    uint64_t tag = 0;
-    if (owner) {
-      tag = next_tag_++;
-      OutcomeBit& bit = bits_[request.bit];
-      bit.pending = true;
-      bit.tag = tag;
-    }
-    if (code != ErrNone) {
-      log_event(SrcMeas, code, request.bit);
-      ++counts_.rejected;
-      if (rejected_count_ != 0xffffffffu) ++rejected_count_;
-      if (owner) {
-        post_result(request.bit, tag, cycle_, false, true);
-        shots_.push_back({static_cast<int>(request.input), request.bit, cycle_, cycle_ + LDeliver,
-                          false, true, true, 0, 0, 0});
-      }
-      continue;
-    }
-
-    Window& window = state.window;
-    window = Window();
-    window.active = true;
-    window.start = cycle_;
-    window.open = cycle_ + state.ro_delay;
-    window.last = window.open + request.window - 1;
-    window.bit = request.bit;
-    window.tag = tag;
-    window.charge = (state.mode & 1) != 0;
-    window.set = state.sets[request.set];
-  }
-}
-
-// A result is compared with the bit's tag when it is delivered, so an RDO
-// that takes the bit before then, even in the delivery cycle, makes it stale.
+// A stale result was counted and logged at its write and is dropped here.
 void Model::deliver_results() {
   for (auto result = results_in_flight_.begin(); result != results_in_flight_.end();) {
     if (result->deliver_cycle != cycle_) {
@@ -174,11 +107,11 @@ void Model::deliver_results() {
       continue;
     }
     OutcomeBit& bit = bits_[result->bit];
-    if (bit.tag != result->tag) {
-      ++counts_.stale;
-      if (stale_count_ != 0xffffffffu) ++stale_count_;
-      log_event(SrcMeas, ErrStaleResult, result->bit, time_at(result->write_cycle), time_);
-    } else {
+    if (bit.tag != result->tag && !result->stale) {
+      errors_.push_back("a result for bit " + std::to_string(result->bit) +
+                        " lost its bit after the write cycle");
+    }
+    if (!result->stale && bit.tag == result->tag) {
       bit.valid = true;
       bit.value = result->value;
       bit.invalid = result->invalid;
@@ -330,8 +263,9 @@ void Model::readout_finish(int input) {
   }
   if (invalid) value = false;
 
-  post_result(window.bit, window.tag, cycle_ + LResult - LDeliver, value, invalid, window.unknown);
-  shots_.push_back({input, window.bit, cycle_, cycle_ + LResult, value, invalid, false,
+  post_result(input, window.bit, window.tag, cycle_ + LResult - LDeliver, value, invalid,
+              window.unknown);
+  shots_.push_back({input, window.bit, cycle_, cycle_ + LResult, value, invalid, false, false,
                     window.sum_i, window.sum_q, decision});
   window.active = false;
 }
@@ -393,20 +327,12 @@ bool Model::readout_write(uint32_t address, uint32_t data, RegResult* result) {
   Input& state = inputs_[input];
   if (offset == RegRoStatus) return true;
   if (offset == RegRoCmd) {
-    if (data & 1) {
-      Window& window = state.window;
-      if (window.active) {
-        post_result(window.bit, window.tag, cycle_, false, true);
-        shots_.push_back({input, window.bit, cycle_, cycle_ + LDeliver, false, true, false, 0, 0, 0});
-        window.active = false;
-      }
-      state.reset_end = cycle_ + ReadoutResetCycles;
-    }
+    if (data & 1) readout_reset(input);
     return true;
   }
 
   // settings, locked while a window is scheduled or open
-  if (state.window.active) return refuse(ErrRegLocked);
+  if (state.window.active || rdo_scheduled(input)) return refuse(ErrRegLocked);
   switch (offset) {
     case RegRoMode:
       state.mode = data & 1;
