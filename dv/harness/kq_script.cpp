@@ -119,6 +119,7 @@ class Runner {
   // waiting
   void wait_for(const LiteHandle& op);
   void wait_for(const MemHandle& op);
+  LiteHandle write_at(uint32_t address, uint32_t data, int64_t at);
 
   // commands
   void command(const Line& line, size_t* index, const std::vector<Line>& lines);
@@ -276,18 +277,59 @@ void Runner::wait_for(const MemHandle& op) {
   while (!op->done && !bench_->stopped()) bench_->step();
 }
 
+// A probe write to SCRATCH measures how long the port takes to accept, and
+// the write then goes out so that it is accepted in the cycle named by at.
+LiteHandle Runner::write_at(uint32_t address, uint32_t data, int64_t at) {
+  const bool saved_gaps = bench_->gaps;
+  const bool saved_backpressure = bench_->backpressure;
+  bench_->gaps = false;
+  bench_->backpressure = false;
+
+  LiteHandle probe = bench_->lite.write(RegGlobalBase + RegScratch, 0);
+  const uint64_t queued = bench_->cycle();
+  wait_for(probe);
+  const uint64_t delay = probe->accept_cycle - queued;
+  const uint64_t target = static_cast<uint64_t>(at) & TimeMask;
+  const uint64_t issue = (target - delay) & TimeMask;
+  LiteHandle op;
+  if (((issue - bench_->now()) & TimeMask) > (uint64_t{1} << 40)) {
+    error("accept time " + std::to_string(target) + " is too near, now " +
+          std::to_string(bench_->now()));
+  } else {
+    while (bench_->now() != issue && !bench_->stopped()) bench_->step();
+    op = bench_->lite.write(address, data);
+    wait_for(op);
+    if (!op->dropped && !bench_->stopped() && op->accept_time != target) {
+      error("write accepted at " + std::to_string(op->accept_time) + ", not " +
+            std::to_string(target));
+    }
+  }
+  bench_->gaps = saved_gaps;
+  bench_->backpressure = saved_backpressure;
+  return op;
+}
+
 // =============================================================================
 // Commands
 // =============================================================================
 
 void Runner::do_write(const Line& line, size_t first, bool blocking) {
-  allow(line, {"strb", "resp", "within", "name"});
+  allow(line, {"strb", "resp", "within", "name", "at"});
   if (line.words.size() != first + 2) {
     error("write takes an address and a value");
     return;
   }
   const uint32_t address = static_cast<uint32_t>(value(line.words[first]));
   const uint32_t data = static_cast<uint32_t>(value(line.words[first + 1]));
+  if (has(line, "at")) {
+    if (!blocking) {
+      error("nb write takes no at=");
+      return;
+    }
+    LiteHandle op = write_at(address, data, key(line, "at", 0));
+    if (op && !op->dropped && !bench_->stopped()) check_resp("write " + hex(address), op->resp, line);
+    return;
+  }
   LiteHandle op = bench_->lite.write(address, data, static_cast<unsigned>(key(line, "strb", 0xf)));
   within(line, op, nullptr);
   name(line, op, nullptr);
@@ -688,7 +730,7 @@ void Runner::do_adc(const Line& line) {
 // shows that its stimulus gives the outcome it was written for. name= keeps
 // the discriminator value for later lines.
 void Runner::do_shot(const Line& line) {
-  allow(line, {"input", "bit", "value", "invalid", "rejected", "last", "wait", "name"});
+  allow(line, {"input", "bit", "value", "invalid", "rejected", "cut", "last", "wait", "name"});
   if (!line.words.empty() && line.words.size() == 2 && line.words[1] == "none") {
     if (!bench_->shots.empty()) error("the model holds an unclaimed result");
     return;
@@ -705,13 +747,15 @@ void Runner::do_shot(const Line& line) {
   const std::string seen = "result input " + std::to_string(shot.input) + " bit " +
                            std::to_string(shot.bit) + " value " + std::to_string(shot.value) +
                            " invalid " + std::to_string(shot.invalid) + " rejected " +
-                           std::to_string(shot.rejected) + " last " +
+                           std::to_string(shot.rejected) + " cut " + std::to_string(shot.cut) +
+                           " last " +
                            std::to_string(bench_->model.time_of_cycle(shot.last_cycle));
   auto differs = [&](const char* name, int64_t actual) {
     return has(line, name) && key(line, name, 0) != actual;
   };
   if (differs("input", shot.input) || differs("bit", shot.bit) || differs("value", shot.value) ||
       differs("invalid", shot.invalid) || differs("rejected", shot.rejected) ||
+      differs("cut", shot.cut) ||
       differs("last", static_cast<int64_t>(bench_->model.time_of_cycle(shot.last_cycle)))) {
     error("model " + seen + " differs from the test");
   }
@@ -830,11 +874,18 @@ void Runner::command(const Line& line, size_t* index, const std::vector<Line>& l
   } else if (verb == "start") {
     do_start(line);
   } else if (verb == "stop" || verb == "arm" || verb == "disarm") {
-    allow(line, {"ch"});
+    allow(line, {"ch", "at"});
     const unsigned bit = verb == "stop" ? 1 : (verb == "arm" ? 2 : 4);
-    LiteHandle op = bench_->lite.write(
-        RegChannelBase + RegChannelSpan * static_cast<uint32_t>(key(line, "ch", 0)) + RegChCmd, bit);
-    wait_for(op);
+    const uint32_t address =
+        RegChannelBase + RegChannelSpan * static_cast<uint32_t>(key(line, "ch", 0)) + RegChCmd;
+    LiteHandle op;
+    if (has(line, "at")) {
+      op = write_at(address, bit, key(line, "at", 0));
+    } else {
+      op = bench_->lite.write(address, bit);
+      wait_for(op);
+    }
+    if (!op) return;
     symbols_["accept"] = static_cast<int64_t>(op->accept_time);
   } else if (verb == "state") {
     do_state(line);
