@@ -3,6 +3,10 @@
 // =============================================================================
 
 #include <cstdio>
+#include <fstream>
+#include <map>
+#include <regex>
+#include <vector>
 
 #include "kq_script.h"
 
@@ -11,10 +15,80 @@ namespace kq {
 namespace {
 
 constexpr int FeedbackTarget = 32;
+constexpr int FeedbackBudget = 30;
+constexpr const char* Specification = "doc/specification.rst";
 constexpr unsigned ResultBit = 7;
 constexpr int Window = 8;
 constexpr int64_t Level = 12000;
 constexpr uint64_t ScanCycles = 200;
+
+// =============================================================================
+// Stage tables of the specification
+// =============================================================================
+
+struct StageTables {
+  std::map<std::string, int> constants;
+  std::vector<int> pulse;
+  std::vector<int> result;
+  std::string problem;
+};
+
+// Stage numbers of the first table after a section title
+std::vector<int> table_stages(const std::vector<std::string>& lines, const std::string& title) {
+  std::vector<int> stages;
+  size_t index = 0;
+  while (index < lines.size() && lines[index] != title) ++index;
+  int rules = 0;
+  const std::regex row("^(-?[0-9]+)\\s+\\S.*");
+  for (; index < lines.size() && rules < 3; ++index) {
+    const std::string& line = lines[index];
+    if (line.rfind("=====", 0) == 0) {
+      ++rules;
+      continue;
+    }
+    std::smatch match;
+    if (rules == 2 && std::regex_match(line, match, row)) stages.push_back(std::stoi(match[1]));
+  }
+  return stages;
+}
+
+StageTables read_stage_tables() {
+  StageTables tables;
+  std::ifstream file(Specification);
+  if (!file) {
+    tables.problem = std::string("cannot open ") + Specification;
+    return tables;
+  }
+  std::vector<std::string> lines;
+  for (std::string line; std::getline(file, line);) lines.push_back(line);
+
+  const std::regex constant("^(L_[A-Z]+)\\s+([0-9]+)\\s.*");
+  for (const std::string& line : lines) {
+    std::smatch match;
+    if (std::regex_match(line, match, constant)) tables.constants[match[1]] = std::stoi(match[2]);
+  }
+  tables.pulse = table_stages(lines, "8.2 Pulse pipeline");
+  tables.result = table_stages(lines, "8.3 Result pipeline");
+
+  auto consecutive = [](const std::vector<int>& stages, int first) {
+    for (size_t index = 0; index < stages.size(); ++index) {
+      if (stages[index] != first + static_cast<int>(index)) return false;
+    }
+    return !stages.empty();
+  };
+  if (!tables.constants.count("L_OUT") || !tables.constants.count("L_RESULT")) {
+    tables.problem = "the constants table holds no L_OUT or L_RESULT row";
+  } else if (!consecutive(tables.pulse, 0)) {
+    tables.problem = "the pulse pipeline table is not numbered 0, 1, 2 and so on";
+  } else if (!consecutive(tables.result, 1)) {
+    tables.problem = "the result pipeline table is not numbered 1, 2, 3 and so on";
+  }
+  return tables;
+}
+
+// =============================================================================
+// Measurement
+// =============================================================================
 
 class LatencyTest {
  public:
@@ -22,6 +96,7 @@ class LatencyTest {
   int run();
 
  private:
+  void check_tables();
   uint64_t word(const std::string& mnemonic, const AsmFields& fields);
   void write_reg(uint32_t address, uint32_t data);
   uint64_t start(unsigned channels);
@@ -95,7 +170,30 @@ int64_t LatencyTest::shot(unsigned skew, int64_t offset, int64_t* pulse_start) {
   return sample - 4 * (static_cast<int64_t>(first) + last);
 }
 
+// The last stage of each table is its latency, and the two must add up to
+// no more than the feedback budget.
+void LatencyTest::check_tables() {
+  const StageTables tables = read_stage_tables();
+  if (!tables.problem.empty()) {
+    bench_.fail("stage tables: " + tables.problem);
+    return;
+  }
+  const int out = tables.pulse.back();
+  const int result = tables.result.back();
+  const int out_constant = tables.constants.at("L_OUT");
+  const int result_constant = tables.constants.at("L_RESULT");
+  printf("stage tables: pulse stages 0 to %d, L_OUT %d; result stages 1 to %d, L_RESULT %d; "
+         "sum %d, budget %d\n",
+         out, out_constant, result, result_constant, out + result, FeedbackBudget);
+  if (out != out_constant || out != LOut) bench_.fail("the pulse stage table differs from L_OUT");
+  if (result != result_constant || result != LResult) {
+    bench_.fail("the result stage table differs from L_RESULT");
+  }
+  if (out + result > FeedbackBudget) bench_.fail("L_OUT + L_RESULT exceeds the feedback budget");
+}
+
 int LatencyTest::run() {
+  check_tables();
   bench_.run(10);
 
   // Every shot on input 0 gives 1: charge sensing, no filter, threshold 0
@@ -139,6 +237,10 @@ int LatencyTest::run() {
          static_cast<long long>(result_latency), LResult);
 
   if (skew0 < 0 || skew8 < 0) bench_.fail("a conditional pulse steered by the result was not seen");
+  if (skew0 > 4 * FeedbackBudget) {
+    bench_.fail("feedback latency at skew 0 above the budget of " + std::to_string(FeedbackBudget) +
+                " cycles");
+  }
   if (skew0 > 4 * FeedbackTarget || skew8 > 4 * FeedbackTarget) {
     bench_.fail("feedback latency above the target of " + std::to_string(FeedbackTarget) + " cycles");
   }

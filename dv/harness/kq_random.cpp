@@ -42,6 +42,7 @@ class RandomTest {
   void readout_settings();
   void readout_traffic();
   void readout_checks();
+  void disturb();
   bool readout_slot(int channel, std::vector<uint64_t>* words);
   int64_t conditional_bit(int channel);
 
@@ -65,6 +66,17 @@ class RandomTest {
   uint64_t shots_ = 0;
   uint64_t ones_ = 0;
   uint64_t invalids_ = 0;
+
+  // A stop of a reader while it has an RDO in flight, a readout reset
+  // while a window is scheduled or open, and a halt right after an RDO
+  int stop_channel_ = -1;
+  uint64_t stop_from_ = 0;
+  int reset_input_ = -1;
+  uint64_t reset_from_ = 0;
+  bool halt_planned_ = false;
+  uint64_t stops_ = 0;
+  uint64_t resets_ = 0;
+  uint64_t halts_ = 0;
 };
 
 uint64_t RandomTest::word(const std::string& mnemonic, const AsmFields& fields) {
@@ -299,6 +311,14 @@ bool RandomTest::readout_slot(int channel, std::vector<uint64_t>* words) {
                                 {"window", static_cast<int64_t>(1 + pick(MaxWindow))},
                                 {"silent", chance(50) ? 1 : 0},
                                 {"frame", static_cast<int64_t>(pick(4))}}));
+
+  // A reserved bit halts the reader in the cycle after the RDO's pulse.
+  if (halt_planned_ && chance(10)) {
+    words->push_back(word("sta", {{"amp", 1}, {"dur", 1}, {"or", 0x10000}}));
+    halt_planned_ = false;
+    ++halts_;
+    return true;
+  }
   words->push_back(word("wait", {{"dur", ro_delay_[input]}}));
   return true;
 }
@@ -340,6 +360,26 @@ void RandomTest::readout_traffic() {
     return;
   }
   trace.events.push_back(event);
+}
+
+// The stop is written once the reader has an RDO between its announcement
+// and the end of its pulse, so that with L_REG the stop lands on some stage
+// of it. The reset waits for a window.
+void RandomTest::disturb() {
+  if (stop_channel_ >= 0 && bench_.cycle() >= stop_from_ && bench_.lite.idle() &&
+      bench_.model.rdo_in_flight(stop_channel_)) {
+    bench_.lite.write(RegChannelBase + RegChannelSpan * static_cast<uint32_t>(stop_channel_) + RegChCmd,
+                      1);
+    stop_channel_ = -1;
+    ++stops_;
+  }
+  if (reset_input_ >= 0 && bench_.cycle() >= reset_from_ && bench_.lite.idle() &&
+      bench_.model.window_active(reset_input_)) {
+    bench_.lite.write(RegReadoutBase + RegReadoutSpan * static_cast<uint32_t>(reset_input_) + RegRoCmd,
+                      1);
+    reset_input_ = -1;
+    ++resets_;
+  }
 }
 
 void RandomTest::readout_checks() {
@@ -416,6 +456,13 @@ void RandomTest::start_run() {
     follower_ = order[3];
     conditionals_ = 0;
     readout_settings();
+
+    const int victim = reader_[pick(NumInputs)];
+    stop_channel_ = chance(50) ? victim : -1;
+    stop_from_ = bench_.cycle() + 200 + pick(1500);
+    reset_input_ = chance(50) ? static_cast<int>(pick(NumInputs)) : -1;
+    reset_from_ = bench_.cycle() + 200 + pick(1500);
+    halt_planned_ = chance(30);
   }
 
   // Programs go to the active bank, and a swap program to the shadow bank of
@@ -465,6 +512,7 @@ void RandomTest::start_run() {
     bool busy = false;
     for (int channel = 0; channel < NumChannels; ++channel) busy |= bench_.model.busy(channel);
     if (!busy && guard > 20) break;
+    if (readout_) disturb();
     traffic();
     if (readout_) readout_traffic();
     bench_.step();
@@ -506,14 +554,18 @@ int RandomTest::run() {
   if (readout_) {
     const FeedbackCounts& counts = bench_.model.feedback_counts();
     printf("readout: %llu results, %llu ones, %llu invalid, %llu decisions on results, %llu on "
-           "defaults, %llu rule steps, %llu rejected, %llu stale\n",
+           "defaults, %llu rule steps, %llu rejected, %llu stale, %llu cut\n",
            static_cast<unsigned long long>(shots_), static_cast<unsigned long long>(ones_),
            static_cast<unsigned long long>(invalids_),
            static_cast<unsigned long long>(counts.decisions_on_result),
            static_cast<unsigned long long>(counts.decisions_on_default),
            static_cast<unsigned long long>(counts.rule_steps),
            static_cast<unsigned long long>(counts.rejected),
-           static_cast<unsigned long long>(counts.stale));
+           static_cast<unsigned long long>(counts.stale),
+           static_cast<unsigned long long>(counts.cut));
+    printf("readout disturbances: %llu stops, %llu readout resets, %llu halts after an RDO\n",
+           static_cast<unsigned long long>(stops_), static_cast<unsigned long long>(resets_),
+           static_cast<unsigned long long>(halts_));
   }
   return bench_.failed() ? 1 : 0;
 }

@@ -84,6 +84,7 @@ struct FeedbackCounts {
   uint64_t rule_steps = 0;
   uint64_t stale = 0;
   uint64_t rejected = 0;
+  uint64_t cut = 0;
 };
 
 // =============================================================================
@@ -130,6 +131,8 @@ class Model {
   std::vector<PulseRecord> take_pulses();
   std::vector<ShotRecord> take_shots();
   const FeedbackCounts& feedback_counts() const { return counts_; }
+  bool rdo_in_flight(int channel) const;
+  bool window_active(int input) const { return inputs_[input].window.active; }
   uint64_t time_of_cycle(uint64_t cycle) const { return time_at(cycle); }
   std::vector<std::string> take_errors();
   std::vector<std::string> take_notes();

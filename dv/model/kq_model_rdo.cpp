@@ -165,7 +165,10 @@ void Model::rdo_start() {
     const bool no_window = entry.cancel == CancelReset ||
                            (entry.cancel == CancelCut && entry.start >= entry.cut_cycle + 2);
     if (rejected || no_window) {
-      if (!rejected) log_lane_event(lane, SrcMeas, ErrRdoCut, entry.bit);
+      if (!rejected) {
+        log_lane_event(lane, SrcMeas, ErrRdoCut, entry.bit);
+        ++counts_.cut;
+      }
       post_result(static_cast<int>(entry.input), entry.bit, entry.tag, cycle_, false, true);
       shots_.push_back({static_cast<int>(entry.input), entry.bit, cycle_, cycle_ + LDeliver, false,
                         true, rejected, !rejected, 0, 0, 0});
@@ -197,6 +200,21 @@ bool Model::rdo_scheduled(int input) const {
   for (const RdoEntry& entry : rdo_entries_) {
     if (entry.arbitrated && entry.owner && entry.code == ErrNone &&
         static_cast<int>(entry.input) == input) {
+      return true;
+    }
+  }
+  return false;
+}
+
+// True from an RDO's announcement to the end of its pulse
+bool Model::rdo_in_flight(int channel) const {
+  for (const RdoEntry& entry : rdo_entries_) {
+    if (entry.channel == channel) return true;
+  }
+  for (const Input& input : inputs_) {
+    const Window& window = input.window;
+    if (window.active && window.channel == channel &&
+        cycle_ <= window.start + (window.last - window.open)) {
       return true;
     }
   }
@@ -263,6 +281,7 @@ void Model::end_window(int input, unsigned source, unsigned lane) {
   shots_.push_back({input, window.bit, cycle_, cycle_ + LResult, false, true, false, true,
                     window.sum_i, window.sum_q, 0});
   log_lane_event(lane, source, ErrRdoCut, window.bit);
+  ++counts_.cut;
   window.active = false;
 }
 
