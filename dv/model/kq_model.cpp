@@ -308,18 +308,10 @@ bool Model::start_command(uint32_t command) {
     delay = difference;
   }
 
-  // An RDO between its announcement and its start is left out of the test,
-  // because the stage at which a window counts as scheduled is not defined.
+  // A window counts as scheduled from its RDO's start cycle.
   const unsigned ro_clear = (command >> 12) & 3;
   for (int input = 0; input < NumInputs; ++input) {
-    if (!((ro_clear >> input) & 1)) continue;
-    for (const RdoEntry& entry : rdo_entries_) {
-      if (static_cast<int>(entry.input) == input) {
-        errors_.push_back("START clears readout input " + std::to_string(input) +
-                          " while an RDO on it is announced and not started");
-      }
-    }
-    if (inputs_[input].window.active) {
+    if (((ro_clear >> input) & 1) && inputs_[input].window.active) {
       log_event(SrcTimebase, ErrStartRoClear, mask);
       return false;
     }

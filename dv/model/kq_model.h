@@ -292,6 +292,7 @@ class Model {
     bool unknown;
     int input;
     bool stale;
+    bool quiet;  // a rejection's write, dropped without a log when overtaken
   };
 
   // RDO from its announcement to its start cycle
@@ -415,7 +416,6 @@ class Model {
   void readout_reset(int input);
   void readout_early_ends();
   void results_written();
-  bool rdo_scheduled(int input) const;
   void end_window(int input, unsigned source, unsigned lane);
   void readout_sample(int input, int lane, int16_t sample);
   void readout_finish(int input);

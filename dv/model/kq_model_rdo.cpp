@@ -170,6 +170,7 @@ void Model::rdo_start() {
         ++counts_.cut;
       }
       post_result(static_cast<int>(entry.input), entry.bit, entry.tag, cycle_, false, true);
+      results_in_flight_.back().quiet = true;
       shots_.push_back({static_cast<int>(entry.input), entry.bit, cycle_, cycle_ + LDeliver, false,
                         true, rejected, !rejected, 0, 0, 0});
       continue;
@@ -192,18 +193,11 @@ void Model::rdo_start() {
     window.set = state.sets[entry.set];
     window.channel = entry.channel;
     window.end_at = entry.end_at;
-  }
-}
 
-// True while an accepted RDO on the input waits for its start cycle
-bool Model::rdo_scheduled(int input) const {
-  for (const RdoEntry& entry : rdo_entries_) {
-    if (entry.arbitrated && entry.owner && entry.code == ErrNone &&
-        static_cast<int>(entry.input) == input) {
-      return true;
-    }
+    // Host-update mode entered after the arbitration spoils the shot
+    // without a log.
+    if (state.update) window.invalid = true;
   }
-  return false;
 }
 
 // True from an RDO's announcement to the end of its pulse
@@ -318,6 +312,7 @@ void Model::results_written() {
     }
     if (!stale) continue;
     result.stale = true;
+    if (result.quiet) continue;
     ++counts_.stale;
     if (stale_count_ != 0xffffffffu) ++stale_count_;
     log_lane_event(LaneMeasStale + static_cast<unsigned>(result.input), SrcMeas, ErrStaleResult,

@@ -64,7 +64,7 @@ std::vector<ShotRecord> Model::take_shots() {
 void Model::post_result(int input, unsigned bit, uint64_t tag, uint64_t write_cycle, bool value,
                         bool invalid, bool unknown) {
   results_in_flight_.push_back({write_cycle, write_cycle + LDeliver, bit, tag, value && !invalid,
-                                invalid, unknown, input, false});
+                                invalid, unknown, input, false, false});
 }
 
 uint32_t Model::unknown_bits() const {
@@ -332,7 +332,7 @@ bool Model::readout_write(uint32_t address, uint32_t data, RegResult* result) {
   }
 
   // settings, locked while a window is scheduled or open
-  if (state.window.active || rdo_scheduled(input)) return refuse(ErrRegLocked);
+  if (state.window.active) return refuse(ErrRegLocked);
   switch (offset) {
     case RegRoMode:
       state.mode = data & 1;
