@@ -252,6 +252,40 @@ void check_result_timing() {
         "a conditional at W + L_RESULT uses the result");
 }
 
+// A barrier timeout is decided in A + timeout and halts three cycles later.
+void check_barrier_timeout() {
+  Driver driver;
+  driver.program(0, 0,
+                 {assemble_line("bar", {{"mask", 3}, {"timeout", 20}}), assemble_line("end", {})});
+  const uint64_t start = driver.write(RegTimebaseBase + RegStartCmd, 0x001) + LStart;
+  while (driver.model.time_base() < start + 20 + BarHaltDelay - 1) driver.step();
+  check(driver.model.state(0) == ChRunning, "BAR still waits in A + timeout + 2");
+  driver.step();
+  check(driver.model.state(0) == ChDraining, "BAR_TIMEOUT halt in A + timeout + 3");
+}
+
+// A stop two cycles before an RDO's start leaves the announced RDO to set
+// its pending flag in S and write its bit invalid with an RDO_CUT record.
+void check_rdo_cut() {
+  Driver driver;
+  driver.program(0, 0,
+                 {assemble_line("wait", {{"dur", 20}}),
+                  assemble_line("rdo", {{"bit", 5}, {"window", 6}, {"silent", 1}}),
+                  assemble_line("wait", {{"dur", 20}}), assemble_line("end", {})});
+  const uint64_t start = driver.write(RegTimebaseBase + RegStartCmd, 0x001) + LStart + 20;
+  while (driver.model.time_base() < start - 2 - LReg) driver.step();
+  driver.write(RegChannelBase + RegChCmd, 1);
+  while (driver.model.time_base() < start + 1) driver.step();
+  check(driver.read(RegMeasBase + RegMeasPending) == 0x20 ||
+            driver.read(RegMeasBase + RegMeasInvalid) == 0x20,
+        "a cut RDO marks its bit in its start cycle");
+  while (driver.model.time_base() < start + 6) driver.step();
+  check(driver.read(RegMeasBase + RegMeasInvalid) == 0x20, "a cut RDO writes its bit invalid");
+  const uint32_t info = driver.read(RegErrlogBase + RegLogInfo);
+  check(info == (0x80000000u | SrcMeas << 24 | ErrRdoCut << 16 | 5),
+        "RDO_CUT logged by the measurement unit");
+}
+
 }  // namespace
 
 int main() {
@@ -263,6 +297,8 @@ int main() {
   check_absolute_start();
   check_sync_timing();
   check_result_timing();
+  check_barrier_timeout();
+  check_rdo_cut();
   printf("%s model self-test: %d checks, %d failed\n", failures ? "FAIL" : "PASS", checks, failures);
   return failures ? 1 : 0;
 }
