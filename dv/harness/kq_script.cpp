@@ -382,7 +382,11 @@ void Runner::do_poll(const Line& line) {
 }
 
 void Runner::do_start(const Line& line) {
-  allow(line, {"ch", "clear", "abs", "at", "ro"});
+  allow(line, {"ch", "clear", "abs", "at", "ro", "when"});
+  if (has(line, "when") && has(line, "abs")) {
+    error("start takes abs= or when=, not both");
+    return;
+  }
   const uint32_t command = static_cast<uint32_t>(key(line, "ch", 0) & 0xff) |
                            (key(line, "clear", 0) ? 1u << 9 : 0) |
                            (has(line, "abs") || has(line, "at") ? 1u << 8 : 0) |
@@ -421,11 +425,16 @@ void Runner::do_start(const Line& line) {
     wait_for(low);
   }
 
-  LiteHandle op = bench_->lite.write(start_reg, command);
-  wait_for(op);
+  LiteHandle op;
+  if (has(line, "when")) {
+    op = write_at(start_reg, command, key(line, "when", 0));
+  } else {
+    op = bench_->lite.write(start_reg, command);
+    wait_for(op);
+  }
   bench_->gaps = saved_gaps;
   bench_->backpressure = saved_backpressure;
-  if (op->dropped || bench_->stopped()) return;
+  if (!op || op->dropped || bench_->stopped()) return;
   const int64_t accepted = static_cast<int64_t>(op->accept_time);
   symbols_["accept"] = accepted;
   if (has(line, "abs")) {

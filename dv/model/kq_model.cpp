@@ -308,10 +308,20 @@ bool Model::start_command(uint32_t command) {
     delay = difference;
   }
 
-  // A window counts as scheduled from its RDO's start cycle.
+  // A window counts as scheduled from its RDO's start cycle, which may be
+  // this cycle, before the RDO has started in the model.
   const unsigned ro_clear = (command >> 12) & 3;
   for (int input = 0; input < NumInputs; ++input) {
-    if (((ro_clear >> input) & 1) && inputs_[input].window.active) {
+    bool scheduled = inputs_[input].window.active;
+    for (const RdoEntry& entry : rdo_entries_) {
+      const bool opens = entry.cancel == CancelNone ||
+                         (entry.cancel == CancelCut && entry.start < entry.cut_cycle + 2);
+      if (static_cast<int>(entry.input) == input && entry.start == cycle_ && entry.owner &&
+          entry.code == ErrNone && opens) {
+        scheduled = true;
+      }
+    }
+    if (((ro_clear >> input) & 1) && scheduled) {
       log_event(SrcTimebase, ErrStartRoClear, mask);
       return false;
     }
