@@ -175,14 +175,19 @@ void Model::begin_cycle() {
   // run control, with conditionals decided once the RDOs of the cycle have
   // set their pending flags and the results of the cycle are delivered
   for (int channel = 0; channel < NumChannels; ++channel) channel_issue(channel);
-  readout_issue();
+  rdo_arbitrate();
+  rdo_start();
+  readout_early_ends();
   readout_clear();
+  results_written();
   deliver_results();
   for (int channel = 0; channel < NumChannels; ++channel) decide(channel);
   apply_rules();
   for (int channel = 0; channel < NumChannels; ++channel) resolve_sync(channel);
   resolve_barriers();
   resolve_stops();
+  barrier_halts();
+  rdo_announce();
 
   // datapath
   for (int channel = 0; channel < NumChannels; ++channel) compute_samples(channel);
@@ -262,6 +267,7 @@ void Model::finish(int channel, unsigned final_state) {
   state.final_state = final_state;
   state.drain_end = cycle_ + LDrain;
   state.wait = WaitNone;
+  state.bar_halting = false;
 }
 
 void Model::halt(int channel, unsigned code, unsigned address, unsigned detail) {
@@ -274,6 +280,7 @@ void Model::halt(int channel, unsigned code, unsigned address, unsigned detail) 
   state.pc_reg = address & (ProgDepth - 1);
   state.ended_bad = true;
   log_event(static_cast<unsigned>(channel), code, detail);
+  rdo_cut(channel);
 }
 
 bool Model::start_command(uint32_t command) {
@@ -304,9 +311,20 @@ bool Model::start_command(uint32_t command) {
     delay = difference;
   }
 
+  // A window counts as scheduled from its RDO's start cycle, which may be
+  // this cycle, before the RDO has started in the model.
   const unsigned ro_clear = (command >> 12) & 3;
   for (int input = 0; input < NumInputs; ++input) {
-    if (((ro_clear >> input) & 1) && inputs_[input].window.active) {
+    bool scheduled = inputs_[input].window.active;
+    for (const RdoEntry& entry : rdo_entries_) {
+      const bool opens = entry.cancel == CancelNone ||
+                         (entry.cancel == CancelCut && entry.start < entry.cut_cycle + 2);
+      if (static_cast<int>(entry.input) == input && entry.start == cycle_ && entry.owner &&
+          entry.code == ErrNone && opens) {
+        scheduled = true;
+      }
+    }
+    if (((ro_clear >> input) & 1) && scheduled) {
       log_event(SrcTimebase, ErrStartRoClear, mask);
       return false;
     }
@@ -361,21 +379,15 @@ void Model::channel_issue(int channel) {
   execute(channel, prog_[channel][state.bank][state.pc]);
 }
 
-void Model::execute(int channel, uint64_t word) {
-  Channel& state = channels_[channel];
+// Checks of an instruction, in the order of the specification. The first
+// failing check gives the code.
+unsigned Model::legality(int channel, uint64_t word, bool report) {
   const unsigned opcode = static_cast<unsigned>(field(word, 63, 60));
   const unsigned cond = static_cast<unsigned>(field(word, 56, 55));
   const unsigned bit = static_cast<unsigned>(field(word, 54, 50));
   const unsigned env = static_cast<unsigned>(field(word, 49, 44));
   const bool pulse = opcode >= OpSta && opcode <= OpStap;
-  const unsigned address = state.pc;
-  if (trace_) {
-    notes_.push_back("ch" + std::to_string(channel) + " time " + std::to_string(time_) +
-                     " bank " + std::to_string(state.bank) + " pc " + std::to_string(address) +
-                     ": " + disassemble(word));
-  }
 
-  // legality, in the order of the checks
   unsigned code = ErrNone;
   if (opcode < OpSta || opcode > OpEnd) code = ErrIllegalOpcode;
 
@@ -424,7 +436,7 @@ void Model::execute(int channel, uint64_t word) {
 
   if (code == ErrNone && (pulse || opcode == OpRdo) && env != 0) {
     const Descriptor entry = descriptor(env);
-    if (env <= env_count_ && (known_[MemDescBase / 8 + env] & 0x1f) != 0x1f) {
+    if (report && env <= env_count_ && (known_[MemDescBase / 8 + env] & 0x1f) != 0x1f) {
       errors_.push_back("channel " + std::to_string(channel) + " checks descriptor " +
                         std::to_string(env) + ", which holds no known value");
     }
@@ -438,6 +450,22 @@ void Model::execute(int channel, uint64_t word) {
     code = ErrShortEnd;
   }
 
+  return code;
+}
+
+void Model::execute(int channel, uint64_t word) {
+  Channel& state = channels_[channel];
+  const unsigned opcode = static_cast<unsigned>(field(word, 63, 60));
+  const unsigned cond = static_cast<unsigned>(field(word, 56, 55));
+  const bool pulse = opcode >= OpSta && opcode <= OpStap;
+  const unsigned address = state.pc;
+  if (trace_) {
+    notes_.push_back("ch" + std::to_string(channel) + " time " + std::to_string(time_) +
+                     " bank " + std::to_string(state.bank) + " pc " + std::to_string(address) +
+                     ": " + disassemble(word));
+  }
+
+  const unsigned code = legality(channel, word, true);
   if (code != ErrNone) {
     halt(channel, code, address, address);
     return;
@@ -463,12 +491,14 @@ void Model::execute(int channel, uint64_t word) {
         return;
       }
       if (opcode == OpRdo) {
-        RdoRequest& request = rdo_requests_[channel];
-        request.valid = true;
-        request.input = static_cast<unsigned>(field(word, 43, 43));
-        request.bit = bit;
-        request.set = static_cast<unsigned>(field(word, 42, 41));
-        request.window = duration;
+        bool announced = false;
+        for (const RdoEntry& entry : rdo_entries_) {
+          announced |= entry.channel == channel && entry.start == now;
+        }
+        if (!announced) {
+          errors_.push_back("channel " + std::to_string(channel) + " starts an RDO at instruction " +
+                            std::to_string(address) + " that the model did not announce");
+        }
       }
       execute_pulse(channel, word);
       return;
@@ -563,19 +593,21 @@ void Model::resolve_sync(int channel) {
 }
 
 void Model::resolve_barriers() {
+  // A channel whose halt is decided no longer counts as an arrival.
   auto waiting = [&](int channel, unsigned mask) {
     const Channel& state = channels_[channel];
     return state.state == ChRunning && state.wait == WaitBar && state.bar_mask == mask &&
-           !state.stopping;
+           !state.stopping && !state.bar_halting;
   };
 
-  // A member counts as halted or stopped from the cycle its run ended that
-  // way until its next START, judged at the end of the previous cycle.
-  bool bad_before[NumChannels];
+  // decided halts taking effect
   for (int channel = 0; channel < NumChannels; ++channel) {
-    const Channel& state = channels_[channel];
-    bad_before[channel] = state.ended_bad && !(state.state == ChDraining &&
-                                               state.drain_end == cycle_ + LDrain);
+    Channel& state = channels_[channel];
+    if (!state.bar_halting || cycle_ != state.bar_halt_cycle) continue;
+    state.bar_halting = false;
+    if (state.state == ChRunning && state.wait == WaitBar) {
+      halt(channel, state.bar_halt_code, state.wait_addr, state.wait_addr);
+    }
   }
 
   bool complete[NumChannels] = {};
@@ -588,29 +620,35 @@ void Model::resolve_barriers() {
     }
     complete[channel] = all;
   }
+  for (int channel = 0; channel < NumChannels; ++channel) {
+    if (!complete[channel]) continue;
+    Channel& state = channels_[channel];
+    state.wait = WaitNone;
+    state.next_start = cycle_ + LBar;
+  }
+}
 
-  // Completion wins over a timeout in the same cycle.
+// Runs after the stops of the cycle, because a member counts as halted or
+// stopped from the cycle it ends in. Completion in the timeout cycle has
+// already released its members.
+void Model::barrier_halts() {
   for (int channel = 0; channel < NumChannels; ++channel) {
     Channel& state = channels_[channel];
-    if (complete[channel]) {
-      state.wait = WaitNone;
-      state.next_start = cycle_ + LBar;
-      continue;
-    }
-    if (state.state != ChRunning || state.wait != WaitBar) continue;
-    if (cycle_ == state.wait_deadline) {
-      halt(channel, ErrBarTimeout, state.wait_addr, state.wait_addr);
-      continue;
-    }
+    if (state.state != ChRunning || state.wait != WaitBar || state.bar_halting) continue;
     bool member_bad = false;
     for (int member = 0; member < NumChannels; ++member) {
-      if (member != channel && ((state.bar_mask >> member) & 1) && bad_before[member]) {
+      if (member != channel && ((state.bar_mask >> member) & 1) && channels_[member].ended_bad) {
         member_bad = true;
       }
     }
-    if (member_bad && cycle_ > state.wait_start) {
-      halt(channel, ErrBarMemberHalted, state.wait_addr, state.wait_addr);
+    if (member_bad) {
+      state.bar_halting = true;
+      state.bar_halt_code = ErrBarMemberHalted;
+    } else if (cycle_ == state.wait_deadline) {
+      state.bar_halting = true;
+      state.bar_halt_code = ErrBarTimeout;
     }
+    state.bar_halt_cycle = cycle_ + BarHaltDelay;
   }
 }
 
@@ -624,6 +662,7 @@ void Model::resolve_stops() {
     if (halted_now) continue;
     if (state.state == ChPrimed || state.state == ChRunning) {
       finish(channel, ChStopped);
+      rdo_cut(channel);
     } else if (state.state == ChDraining) {
       // A stop during the drain keeps the drain and reports STOPPED unless
       // the run halted.
