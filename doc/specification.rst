@@ -397,14 +397,16 @@ register of cycle *t* + 1, so the decision for an instruction that starts in
 the feedback rules come from the same view. Host reads return the outcome
 register itself.
 
-The default register holds one default value per bit.
+The default register holds one default value per bit. It reaches the
+decisions from its own flop, so an instruction that starts in *S* takes a
+default bit from the default register of cycle *S* - 1.
 
 5.2 Conditional decision
 ------------------------
 
 A conditional instruction decides in its start cycle *S*. It uses bit *b* only
 if *b* is valid, not pending and not invalid in that cycle. Otherwise it takes
-bit *b* of the default register, sets the channel's violation flag and logs the
+bit *b* of the default register (as it stands in cycle *S* - 1), sets the channel's violation flag and logs the
 event: ``COND_INVALID`` when the bit is invalid and not pending, and
 ``COND_LATE`` in every other case (pending, or never measured). The schedule is
 unchanged. Because a pending flag covers the whole time from the RDO's start to

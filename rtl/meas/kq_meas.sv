@@ -175,7 +175,9 @@ module kq_meas
       .pending       (pending)
   );
 
-  assign outcome.default_value = default_next;
+  // The default register drives the view directly, so its bits leave a flop
+  // and reach the decisions one cycle after the rest of the view.
+  assign outcome.default_value = default_value;
 
   // ===========================================================================
   // Register decode

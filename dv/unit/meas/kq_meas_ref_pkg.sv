@@ -331,15 +331,17 @@ package kq_meas_ref_pkg;
         WordRejected: read_data = RegDataWidth'(rejected_count);
         default:      read_data = '0;
       endcase
-      out.default_value = (decoded && in.reg_write && word == WordDefault) ?
-          in.reg_wdata[NumResultBits-1:0] : default_value;
+      // the view shows the default register itself, one cycle behind a write
+      out.default_value = default_value;
       held.ack = decoded;
       held.rdata = (decoded && !in.reg_write) ? read_data : '0;
       stale_count =
           add_events(stale_count, decoded && in.reg_write && word == WordStale, $countones(stale));
       rejected_count =
           add_events(rejected_count, decoded && in.reg_write && word == WordRejected, rejected_now);
-      default_value = out.default_value;
+      if (decoded && in.reg_write && word == WordDefault) begin
+        default_value = in.reg_wdata[NumResultBits-1:0];
+      end
 
       // Register of t+2, and the tags of the RDOs that start then
       valid[0] = valid[1];

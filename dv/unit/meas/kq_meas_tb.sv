@@ -771,8 +771,8 @@ module kq_meas_tb;
     reg_write = 1'b1;
     reg_addr  = RegMeasBase | 16'(OffsetDefault);
     reg_wdata = 32'ha5a5_0f0f;
-    observe(asked);
-    if (observed.default_value !== 32'ha5a5_0f0f) fail("DEFAULT not in the view of its write");
+    observe(asked + 1);
+    if (observed.default_value !== 32'ha5a5_0f0f) fail("DEFAULT not in the view after its write");
     expect_read(OffsetDefault, 32'ha5a5_0f0f);
 
     asked     = cycle;
