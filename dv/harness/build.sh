@@ -85,6 +85,9 @@ flags=(--cc --exe --build -O2 --assert --x-assign unique --x-initial unique
   -CFLAGS "-std=c++17 -I$root/dv/model -I$root/dv/harness"
   -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1"
   --Mdir "$out/obj" -o "$out/kq_harness" -j "$(nproc)")
+if [ -n "${KQ_COVERAGE_DIR:-}" ]; then
+  flags+=(--coverage-line --coverage-user)
+fi
 
 sources=$(
   {

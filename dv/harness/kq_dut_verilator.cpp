@@ -2,6 +2,9 @@
 // kq_dut_verilator.cpp : kq_top under Verilator
 // =============================================================================
 
+#include <unistd.h>
+
+#include <cstdlib>
 #include <memory>
 #include <string>
 
@@ -15,7 +18,7 @@ namespace {
 
 class VerilatorDut : public Dut {
  public:
-  VerilatorDut(uint64_t seed, int argc, char** argv) {
+  VerilatorDut(uint64_t seed, int argc, char** argv) : seed_(seed) {
     context_ = std::make_unique<VerilatedContext>();
     context_->commandArgs(argc, argv);
     context_->randReset(2);
@@ -28,7 +31,17 @@ class VerilatorDut : public Dut {
     top_->eval();
   }
 
-  ~VerilatorDut() override { top_->final(); }
+  ~VerilatorDut() override {
+    top_->final();
+#if VM_COVERAGE
+    // one file per seed, because every seed runs in a context of its own
+    if (const char* directory = std::getenv("KQ_COVERAGE_DIR")) {
+      context_->coveragep()->write(std::string(directory) + "/kq_top." +
+                                   std::to_string(seed_) + "." +
+                                   std::to_string(getpid()) + ".dat");
+    }
+#endif
+  }
 
   void set(const Inputs& in) override {
     Vkq_top& top = *top_;
@@ -134,6 +147,7 @@ class VerilatorDut : public Dut {
   const char* kind() const override { return "verilator"; }
 
  private:
+  uint64_t seed_;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vkq_top> top_;
 };

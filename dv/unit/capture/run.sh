@@ -22,7 +22,7 @@ checkers=()
 
 # Build
 mkdir -p "$build"
-if ! verilator --binary --timing --assert -Wall -Wno-fatal \
+if ! verilator --binary ${KQ_COVERAGE_DIR:+--coverage-line --coverage-user} --timing --assert -Wall -Wno-fatal \
   --x-initial unique --x-assign unique -j 2 \
   --Mdir "$build" --top-module "$bench" \
   dv/unit/capture/waivers.vlt \
@@ -38,7 +38,8 @@ fi
 failed=0
 for seed in "$@"; do
   echo "seed $seed"
-  if ! "$build/V$bench" +verilator+rand+reset+2 "+verilator+seed+$seed" "+test=$test"; then
+  if ! "$build/V$bench" +verilator+rand+reset+2 "+verilator+seed+$seed" \
+    ${KQ_COVERAGE_DIR:+"+verilator+coverage+file+$KQ_COVERAGE_DIR/$bench.$seed.$$.dat"} "+test=$test"; then
     failed=$((failed + 1))
   fi
 done

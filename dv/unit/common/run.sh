@@ -11,7 +11,7 @@ build=build/unit/common/$bench
 
 # Build
 mkdir -p "$build"
-if ! verilator --binary --timing --assert -Wall \
+if ! verilator --binary ${KQ_COVERAGE_DIR:+--coverage-line --coverage-user} --timing --assert -Wall \
   --x-initial unique --x-assign unique -j 2 \
   --Mdir "$build" --top-module "$bench" \
   -f dv/unit/common/kq_common_tb.f "dv/unit/common/$bench.sv" \
@@ -29,7 +29,8 @@ if [ $# -eq 0 ]; then
 fi
 for seed in "$@"; do
   echo "seed $seed"
-  if ! "$build/V$bench" +verilator+rand+reset+2 "+verilator+seed+$seed"; then
+  if ! "$build/V$bench" +verilator+rand+reset+2 "+verilator+seed+$seed" \
+    ${KQ_COVERAGE_DIR:+"+verilator+coverage+file+$KQ_COVERAGE_DIR/$bench.$seed.$$.dat"}; then
     echo "FAIL $bench: seed $seed"
     exit 1
   fi

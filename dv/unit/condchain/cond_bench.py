@@ -2,7 +2,9 @@
 # cond_bench.py : stimulus writer, bench runner and trace reader
 # =============================================================================
 
+import os
 import subprocess
+import uuid
 from pathlib import Path
 
 import numpy as np
@@ -47,6 +49,14 @@ COEF_INDEX = {name: index for index, (name, _, _) in enumerate(COEFFICIENTS)}
 COEF_WIDTH = np.array([width for _, width, _ in COEFFICIENTS], dtype=np.int64)
 COEF_RESET = np.array([value for _, _, value in COEFFICIENTS], dtype=np.int64)
 COEF_COUNT = len(COEFFICIENTS)
+
+
+def coverage_args(name):
+    """Name a coverage file of its own for this run when coverage is collected."""
+    directory = os.environ.get("KQ_COVERAGE_DIR")
+    if not directory:
+        return []
+    return [f"+verilator+coverage+file+{directory}/{name}.{uuid.uuid4().hex}.dat"]
 
 
 def coef_range(name):
@@ -167,6 +177,7 @@ def run_bench(bench, stim, work, name, seed):
         f"+trace={trace_path}",
         "+verilator+rand+reset+2",
         f"+verilator+seed+{seed}",
+        *coverage_args("kq_condchain_tb"),
     ]
     done = subprocess.run(command, capture_output=True, text=True)
     log = done.stdout + done.stderr

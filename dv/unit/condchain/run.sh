@@ -21,7 +21,7 @@ fi
 
 # Build
 mkdir -p "$build"
-if ! verilator --binary --timing --assert -Wall \
+if ! verilator --binary ${KQ_COVERAGE_DIR:+--coverage-line --coverage-user} --timing --assert -Wall \
   --x-initial unique --x-assign unique -j 2 \
   --Mdir "$build/obj" --top-module kq_condchain_tb \
   $here/kq_condchain_tb.vlt -f $here/kq_condchain_tb.f \

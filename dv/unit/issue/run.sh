@@ -12,7 +12,7 @@ build=${BUILD_DIR:-build/unit/issue}
 
 # Build. Lint has its own target, so warnings do not stop this build.
 mkdir -p "$build"
-if ! verilator --binary --timing --assert -Wall -Wno-fatal \
+if ! verilator --binary ${KQ_COVERAGE_DIR:+--coverage-line --coverage-user} --timing --assert -Wall -Wno-fatal \
   --x-initial unique --x-assign unique -j 2 \
   --Mdir "$build" --top-module "$bench" \
   dv/unit/issue/kq_issue_tb.vlt -f dv/unit/issue/kq_issue_tb.f "dv/unit/issue/$bench.sv" \
@@ -26,7 +26,8 @@ fi
 failed=0
 for seed in "$@"; do
   echo "seed $seed"
-  if ! "$build/V$bench" +verilator+rand+reset+2 "+verilator+seed+$seed"; then
+  if ! "$build/V$bench" +verilator+rand+reset+2 "+verilator+seed+$seed" \
+    ${KQ_COVERAGE_DIR:+"+verilator+coverage+file+$KQ_COVERAGE_DIR/$bench.$seed.$$.dat"}; then
     failed=$((failed + 1))
   fi
 done

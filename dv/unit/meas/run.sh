@@ -11,7 +11,7 @@ bench=kq_meas_tb
 
 # Build
 mkdir -p "$build"
-if ! verilator --binary --timing --assert -Wall \
+if ! verilator --binary ${KQ_COVERAGE_DIR:+--coverage-line --coverage-user} --timing --assert -Wall \
   --x-initial unique --x-assign unique -j 2 \
   --Mdir "$build/obj" --top-module $bench \
   $here/$bench.vlt -f $here/$bench.f $here/$bench.sv \
@@ -25,7 +25,8 @@ fi
 failed=0
 for seed in "$@"; do
   echo "seed $seed"
-  if ! "$build/obj/V$bench" +verilator+rand+reset+2 "+verilator+seed+$seed"; then
+  if ! "$build/obj/V$bench" +verilator+rand+reset+2 "+verilator+seed+$seed" \
+    ${KQ_COVERAGE_DIR:+"+verilator+coverage+file+$KQ_COVERAGE_DIR/$bench.$seed.$$.dat"}; then
     failed=$((failed + 1))
   fi
 done

@@ -2,7 +2,9 @@
 # nco_model.py : reference NCO, sine table and DAC mixing
 # =============================================================================
 
+import os
 import subprocess
+import uuid
 from pathlib import Path
 
 import numpy as np
@@ -24,6 +26,14 @@ PEAK           = 131071
 STIM_FIELDS = ("count", "rst_n", "active", "start", "run_start", "frames_clear", "on",
                "frame", "amp", "freq_upd", "freq", "phase_upd", "phase_add", "phase",
                "env_restart")
+
+
+def coverage_args(name):
+    """Name a coverage file of its own for this run when coverage is collected."""
+    directory = os.environ.get("KQ_COVERAGE_DIR")
+    if not directory:
+        return []
+    return [f"+verilator+coverage+file+{directory}/{name}.{uuid.uuid4().hex}.dat"]
 
 
 def rnd(value, shift):
@@ -167,7 +177,8 @@ def simulate(bench, words, work, name, seed):
     write_stimulus(stim_path, words)
 
     command = [bench, f"+stim={stim_path}", f"+trace={trace_path}",
-               "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+               "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
+               *coverage_args("kq_nco_tb")]
     result = subprocess.run(command, capture_output=True, text=True)
 
     # Verilator's closing report lines start with "- "

@@ -12,7 +12,7 @@ bench=$build/obj/Vkq_nco_tb
 
 # Build
 mkdir -p "$build"
-if ! verilator --binary --timing --assert -Wall \
+if ! verilator --binary ${KQ_COVERAGE_DIR:+--coverage-line --coverage-user} --timing --assert -Wall \
   --x-initial unique --x-assign unique -j 2 \
   --Mdir "$build/obj" --top-module kq_nco_tb \
   dv/unit/nco/kq_nco_tb.vlt -f dv/unit/nco/kq_nco_tb.f dv/unit/nco/kq_nco_tb.sv \

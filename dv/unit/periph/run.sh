@@ -13,7 +13,7 @@ build=${PERIPH_BUILD:-build/unit/periph}/$bench
 
 # Build
 mkdir -p "$build"
-if ! verilator --binary --timing --assert -Wall \
+if ! verilator --binary ${KQ_COVERAGE_DIR:+--coverage-line --coverage-user} --timing --assert -Wall \
   --x-initial unique --x-assign unique -j 2 \
   --Mdir "$build" --top-module "$bench" \
   -f dv/unit/periph/kq_periph_tb.f "dv/unit/periph/$bench.sv" \
@@ -27,7 +27,8 @@ fi
 failed=0
 for seed in "$@"; do
   echo "seed $seed"
-  if ! "$build/V$bench" +verilator+rand+reset+2 "+verilator+seed+$seed"; then
+  if ! "$build/V$bench" +verilator+rand+reset+2 "+verilator+seed+$seed" \
+    ${KQ_COVERAGE_DIR:+"+verilator+coverage+file+$KQ_COVERAGE_DIR/$bench.$seed.$$.dat"}; then
     failed=$((failed + 1))
   fi
 done

@@ -2,7 +2,9 @@
 # ro_bench.py : stimulus builder, bench runner and trace compare
 # =============================================================================
 
+import os
 import subprocess
+import uuid
 from pathlib import Path
 
 import numpy as np
@@ -166,6 +168,14 @@ class Trace:
         self.cycles = None
 
 
+def coverage_args(name):
+    """Name a coverage file of its own for this run when coverage is collected."""
+    directory = os.environ.get("KQ_COVERAGE_DIR")
+    if not directory:
+        return []
+    return [f"+verilator+coverage+file+{directory}/{name}.{uuid.uuid4().hex}.dat"]
+
+
 def run_bench(bench, stim_path, trace_path, seed):
     command = [
         str(bench),
@@ -173,6 +183,7 @@ def run_bench(bench, stim_path, trace_path, seed):
         f"+trace={trace_path}",
         "+verilator+rand+reset+2",
         f"+verilator+seed+{seed}",
+        *coverage_args("kq_ro_demod_tb"),
     ]
     done = subprocess.run(command, capture_output=True, text=True)
     log = done.stdout + done.stderr

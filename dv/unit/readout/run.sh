@@ -13,7 +13,7 @@ here=dv/unit/readout
 
 # Build
 mkdir -p "$build"
-if ! verilator --binary --timing --assert -Wall \
+if ! verilator --binary ${KQ_COVERAGE_DIR:+--coverage-line --coverage-user} --timing --assert -Wall \
   --x-initial unique --x-assign unique -j 2 \
   --Mdir "$build/obj" --top-module kq_ro_demod_tb \
   $here/kq_ro_demod_tb.vlt -f $here/kq_ro_demod_tb.f $here/kq_ro_demod_tb.sv \

@@ -13,7 +13,7 @@ narrow_width=8
 # The bench holds two copies of the unit and runs for seconds, so the C++ is
 # built at -O1, which halves the compile time against the default -Os.
 mkdir -p "$build"
-if ! verilator --binary --timing --assert -Wall \
+if ! verilator --binary ${KQ_COVERAGE_DIR:+--coverage-line --coverage-user} --timing --assert -Wall \
   --x-initial unique --x-assign unique -j 2 -MAKEFLAGS OPT_FAST=-O1 \
   --Mdir "$build/obj" --top-module kq_stats_tb -GNarrowWidth=$narrow_width \
   $here/kq_stats_tb.vlt -f $here/kq_stats_tb.f $here/kq_stats_tb.sv \

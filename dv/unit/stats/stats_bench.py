@@ -7,6 +7,7 @@ import argparse
 import os
 import random
 import subprocess
+import uuid
 import sys
 from concurrent.futures import ProcessPoolExecutor
 from pathlib import Path
@@ -57,6 +58,14 @@ class Plan:
         self.request(cycle, 1, SELECT, bit)
         for index, offset in enumerate(SNAPSHOT, start=1):
             self.request(cycle + HOST_SPACING * index, 0, offset)
+
+
+def coverage_args(name):
+    """Name a coverage file of its own for this run when coverage is collected."""
+    directory = os.environ.get("KQ_COVERAGE_DIR")
+    if not directory:
+        return []
+    return [f"+verilator+coverage+file+{directory}/{name}.{uuid.uuid4().hex}.dat"]
 
 
 def random_sum(rng, extreme):
@@ -437,7 +446,8 @@ class Run:
 def run_bench(bench, path, data):
     """Run the bench on one record file; return (ok, report lines)."""
     Path(path).write_bytes(data)
-    out = subprocess.run([bench, "+verilator+rand+reset+2", f"+stim={path}"],
+    out = subprocess.run([bench, "+verilator+rand+reset+2", f"+stim={path}",
+                          *coverage_args("kq_stats_tb")],
                          capture_output=True, text=True)
     text = out.stdout + out.stderr
     verdicts = [line for line in text.splitlines() if line.startswith(("PASS", "FAIL"))]
