@@ -5,6 +5,7 @@
 #include <cstdio>
 
 #include "kq_bench.h"
+#include "kq_cover.h"
 
 namespace kq {
 
@@ -21,6 +22,11 @@ std::string hex(uint64_t value) {
 const char* resp_name(unsigned resp) {
   static const char* const names[] = {"OKAY", "EXOKAY", "SLVERR", "DECERR"};
   return names[resp & 3];
+}
+
+void cover_response(const char* prefix, unsigned resp) {
+  static const char* const names[] = {"okay", "exokay", "slverr", "decerr"};
+  cover(std::string(prefix) + names[resp & 3]);
 }
 
 }  // namespace
@@ -180,6 +186,7 @@ void LiteMaster::settle() {
                    hex(op->rdata) + ", expected " + hex(expected.data) +
                    (expected.care != 0xffffffff ? " under mask " + hex(expected.care) : ""));
     }
+    cover_response(op->write ? "axil_write_" : "axil_read_", op->resp);
     op->done = true;
     op->done_cycle = bench_->cycle();
     item = checking_.erase(item);
@@ -332,6 +339,7 @@ void MemMaster::observe(const Inputs& in, const Outputs& out) {
       return;
     }
     op->resp = out.axi_bresp;
+    cover_response("axi_write_", op->resp);
     op->done = true;
     op->done_cycle = cycle;
     b_order_.pop_front();
@@ -367,6 +375,7 @@ void MemMaster::observe(const Inputs& in, const Outputs& out) {
       return;
     }
     op->rresp.push_back(out.axi_rresp);
+    cover_response("axi_read_", out.axi_rresp);
     op->rdata.push_back(out.axi_rdata);
     if (beat == op->length) {
       op->resp = out.axi_rresp;

@@ -4,6 +4,8 @@
 
 #include "kq_bench.h"
 
+#include "kq_cover.h"
+
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
@@ -39,6 +41,18 @@ Bench::~Bench() = default;
 void Bench::step() {
   Inputs& in = in_;
   in.rst_n = reset_left_ == 0;
+
+  // rst_n in mid-traffic
+  if (!in.rst_n && seen_reset_edge_ && rst_n_before_) {
+    if (!lite.idle() || !mem.idle()) cover("reset_host_in_flight");
+    for (int channel = 0; channel < NumChannels; ++channel) {
+      if (model.busy(channel)) {
+        cover("reset_channel_busy");
+        break;
+      }
+    }
+  }
+  rst_n_before_ = in.rst_n;
 
   // host drivers
   in.axil_awvalid = in.axil_wvalid = in.axil_arvalid = false;

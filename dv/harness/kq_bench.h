@@ -238,6 +238,7 @@ class Bench {
   Inputs in_;
   int reset_left_ = 0;
   bool seen_reset_edge_ = false;
+  bool rst_n_before_ = false;
   uint64_t cycles_since_reset_ = 0;
   unsigned trig_levels_ = 0;
   std::vector<TriggerPulse> trigger_pulses_;

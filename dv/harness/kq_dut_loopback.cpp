@@ -17,7 +17,10 @@ namespace {
 // the test inputs and their written expectations, never the RTL.
 class LoopbackDut : public Dut {
  public:
-  LoopbackDut() { model_.begin_cycle(); }
+  LoopbackDut() {
+    model_.set_covering(false);
+    model_.begin_cycle();
+  }
 
   void set(const Inputs& in) override {
     in_ = in;

@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "kq_bench.h"
+#include "kq_cover.h"
 #include "kq_script.h"
 
 namespace {
@@ -122,6 +123,7 @@ int main(int argc, char** argv) {
     }
     if (bench.finish("top_" + test) != 0) ++failed;
   }
+  if (!kq::write_covers("top_" + test)) ++failed;
 
   printf("%s top_%s: %zu seeds, %d failed\n", failed ? "FAIL" : "PASS", test.c_str(), seeds.size(),
          failed);

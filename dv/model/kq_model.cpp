@@ -5,6 +5,7 @@
 #include "kq_model.h"
 
 #include <algorithm>
+#include <cctype>
 #include <cstdio>
 
 #include "kq_dsp.h"
@@ -60,6 +61,28 @@ std::string Model::describe(int channel) const {
            state.amp, state.frame, state.on ? 1 : 0, state.mode, state.skew, state.bank,
            state.armed ? 1 : 0);
   return text;
+}
+
+// =============================================================================
+// Cover counters
+// =============================================================================
+
+void Model::cover_issue(uint64_t word, const char* mode) {
+  static const char* const names[] = {"illegal", "sta",  "stf",  "stp", "stap",
+                                      "rdo",     "wait", "sync", "bar", "end"};
+  const unsigned opcode = static_cast<unsigned>(field(word, 63, 60));
+  if (opcode > OpEnd) return;
+  std::string name = std::string("op_") + names[opcode];
+  if (*mode != '\0') name += std::string("_") + mode;
+  cover(name);
+}
+
+void Model::cover_code(const char* prefix, unsigned code) {
+  std::string name = prefix;
+  for (const char* letter = error_name(code); *letter != '\0'; ++letter) {
+    name += static_cast<char>(std::tolower(static_cast<unsigned char>(*letter)));
+  }
+  cover(name);
 }
 
 // =============================================================================
@@ -231,6 +254,7 @@ void Model::end_cycle(bool rst_n, unsigned trig) {
       }
     } else if (state.count > 0) {
       // A glitch is logged in the cycle the level returns.
+      if (state.count + 1 == width) cover("trigger_glitch_one_short");
       ++glitch_add_[trigger];
       log_event(SrcTrigger, ErrTriggerGlitch, static_cast<unsigned>(trigger));
       state.count = 0;
@@ -243,7 +267,13 @@ void Model::end_cycle(bool rst_n, unsigned trig) {
 
   // frames advance in every cycle
   for (Channel& state : channels_) {
-    for (Frame& frame : state.frames) frame.acc += 4 * frame.inc;
+    for (int index = 0; index < NumFrames; ++index) {
+      Frame& frame = state.frames[index];
+      if (uint64_t{frame.acc} + 4 * uint64_t{frame.inc} > 0xffffffffu) {
+        state.frame_wrapped[index] = true;
+      }
+      frame.acc += 4 * frame.inc;
+    }
   }
 
   ++cycle_;
@@ -274,6 +304,7 @@ void Model::halt(int channel, unsigned code, unsigned address, unsigned detail) 
   state.pc_reg = address & (ProgDepth - 1);
   state.ended_bad = true;
   log_event(static_cast<unsigned>(channel), code, detail);
+  cover_code("halt_", code);
 }
 
 bool Model::start_command(uint32_t command) {
@@ -456,6 +487,8 @@ void Model::execute(int channel, uint64_t word) {
       const uint64_t duration = opcode == OpRdo ? field(word, 31, 0) : field(word, 43, 28);
       state.next_start = now + duration;
       ++state.pc;
+      if (pulse && cond == 0) cover_issue(word, "always");
+      if (opcode == OpRdo) cover_issue(word, "");
       if (pulse && cond != 0) {
         state.deferred = true;
         state.deferred_word = word;
@@ -475,12 +508,14 @@ void Model::execute(int channel, uint64_t word) {
     }
 
     case OpWait:
+      cover_issue(word, "");
       state.next_start = now + field(word, 43, 0);
       ++state.pc;
       return;
 
     case OpSync:
     case OpBar: {
+      cover_issue(word, "");
       const uint64_t timeout = field(word, 31, 0);
       state.wait = opcode == OpSync ? WaitSync : WaitBar;
       state.wait_start = now;
@@ -493,6 +528,7 @@ void Model::execute(int channel, uint64_t word) {
     }
 
     case OpEnd:
+      cover_issue(word, state.armed ? "swap" : "done");
       if (!state.armed) {
         finish(channel, ChDone);
         return;
@@ -507,6 +543,14 @@ void Model::execute(int channel, uint64_t word) {
       state.arm_waits.clear();
       state.next_start = now + field(word, 43, 28);
       state.pc = 0;
+      {
+        const uint64_t next = prog_[channel][state.bank][0];
+        const unsigned next_opcode = static_cast<unsigned>(field(next, 63, 60));
+        const unsigned next_cond = static_cast<unsigned>(field(next, 56, 55));
+        if (next_opcode >= OpSta && next_opcode <= OpStap && (next_cond == 1 || next_cond == 2)) {
+          cover("swap_cond_waiting");
+        }
+      }
       return;
 
     default:
@@ -523,6 +567,13 @@ void Model::execute_pulse(int channel, uint64_t word) {
 
   const unsigned frame = static_cast<unsigned>(field(word, 58, 57));
   Frame& target = state.frames[frame];
+
+  // mid-pulse frequency change on a wrapping frame
+  if (opcode == OpStf && state.on && frame == state.frame && state.frame_wrapped[frame]) {
+    cover("freq_change_on_wrap");
+  }
+  for (bool& wrapped : state.frame_wrapped) wrapped = false;
+
   state.frame = frame;
   if (opcode == OpSta) state.amp = static_cast<int32_t>(sign_extend(field(word, 15, 0), 16));
   if (opcode == OpStf) target.inc = static_cast<uint32_t>(field(word, 27, 0) << 4);
@@ -540,6 +591,7 @@ void Model::execute_pulse(int channel, uint64_t word) {
     return;
   }
   state.on = true;
+  if (!chain_.identity(channel)) cover(state.mode == 0 ? "rf_pulse_conditioned" : "dc_pulse_conditioned");
   state.env_flat = env == 0;
   if (env != 0) state.env = descriptor(env);
   if (env != 0 && !envelope_known(state.env)) {
@@ -622,6 +674,8 @@ void Model::resolve_stops() {
     const bool halted_now = state.state == ChDraining && state.final_state == ChHalted &&
                             state.drain_end == cycle_ + LDrain;
     if (halted_now) continue;
+    if (state.state == ChPrimed) cover("stop_primed");
+    if (state.state == ChRunning) cover("stop_running");
     if (state.state == ChPrimed || state.state == ChRunning) {
       finish(channel, ChStopped);
     } else if (state.state == ChDraining) {

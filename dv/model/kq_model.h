@@ -12,6 +12,7 @@
 #include <string>
 #include <vector>
 
+#include "kq_cover.h"
 #include "kq_isa.h"
 #include "kq_model_cond.h"
 #include "kq_model_stats.h"
@@ -139,6 +140,7 @@ class Model {
   std::vector<std::string> take_errors();
   std::vector<std::string> take_notes();
   void set_trace(bool trace) { trace_ = trace; }
+  void set_covering(bool covering) { covering_ = covering; }
   size_t log_count() const { return log_fifo_.size() - pending_pops_; }
   uint64_t cycle_at_time(uint64_t time) const;
   std::string describe(int channel) const;
@@ -222,6 +224,9 @@ class Model {
     // sample history, indexed by 4 * cycle + lane
     std::vector<Sample> history;
     uint64_t history_from = 0;
+
+    // frames whose accumulator wrapped since the last pulse started
+    bool frame_wrapped[NumFrames] = {};
   };
 
   // readout input and its window
@@ -275,6 +280,7 @@ class Model {
     bool pending = false;
     bool unknown = false;  // value and invalid flag come from unknown weights
     uint64_t tag = 0;
+    uint64_t deliver_cycle = 0;
   };
 
   struct Result {
@@ -399,6 +405,11 @@ class Model {
     log_event(source, code, detail, time_, time_);
   }
   uint64_t time_at(uint64_t cycle) const { return (time_ + cycle - cycle_) & TimeMask; }
+  void cover(const std::string& name) {
+    if (covering_) kq::cover(name);
+  }
+  void cover_issue(uint64_t word, const char* mode);
+  void cover_code(const char* prefix, unsigned code);
 
   // memory
   enum Region { RegionNone, RegionProg, RegionEnv, RegionDesc, RegionWeight };
@@ -512,6 +523,7 @@ class Model {
   std::vector<std::string> errors_;
   std::vector<std::string> notes_;
   bool trace_ = false;
+  bool covering_ = true;
 };
 
 }  // namespace kq

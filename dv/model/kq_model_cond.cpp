@@ -73,12 +73,21 @@ bool CondChain::mapped(uint32_t offset) {
   return offset >= RegChIirD1 && offset < RegChCoefEnd && offset != RegChOffset + 4;
 }
 
-void CondChain::reset(uint64_t cycle) {
+CondChain::Coefs CondChain::identity_coefs() {
   Coefs identity;
   identity.words[index_of(RegChQmcI)] = 0x00004000;
   identity.words[index_of(RegChQmcQ)] = 0x40000000;
   identity.words[index_of(RegChFirI)] = 0x00004000;
   identity.words[index_of(RegChFirQ)] = 0x00004000;
+  return identity;
+}
+
+bool CondChain::identity(int channel) const {
+  return versions_[channel].back().coefs.words == identity_coefs().words;
+}
+
+void CondChain::reset(uint64_t cycle) {
+  const Coefs identity = identity_coefs();
   for (auto& versions : versions_) {
     versions.clear();
     versions.push_back({cycle, identity});

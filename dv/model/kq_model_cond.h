@@ -59,6 +59,7 @@ class CondChain {
   void write(int channel, uint32_t offset, uint32_t data, uint64_t cycle, unsigned mode,
              const std::function<bool(uint64_t, uint64_t)>& live);
   uint32_t read(int channel, uint32_t offset) const;
+  bool identity(int channel) const;
 
   // Runs the four samples of start cycle t through stages 10 to 17. It is
   // called in cycle t + 17, once every coefficient those stages use is known.
@@ -99,6 +100,7 @@ class CondChain {
     std::array<ChannelState, NumChannels> channels;
   };
 
+  static Coefs identity_coefs();
   const Coefs& coefs_at(int channel, uint64_t cycle) const;
   void prune_versions(int channel, uint64_t cycle);
 

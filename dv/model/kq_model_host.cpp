@@ -414,6 +414,7 @@ void Model::log_advance() {
       const unsigned source = (log_pointer_ + step) % NumErrSources;
       if (log_slot_full_[source]) {
         log_fifo_.push_back(log_slot_[source]);
+        cover_code("log_", log_slot_[source].code);
         log_slot_full_[source] = false;
         log_pointer_ = (source + 1) % NumErrSources;
         break;

@@ -185,6 +185,7 @@ void Model::deliver_results() {
       bit.invalid = result->invalid;
       bit.pending = false;
       bit.unknown = result->unknown;
+      bit.deliver_cycle = cycle_;
       stats_.deliver({result->bit, result->value, result->invalid,
                       result->sums_known && !result->unknown, !result->unknown, result->sum_i,
                       result->sum_q});
@@ -236,6 +237,17 @@ void Model::decide(int channel) {
   }
   const bool usable = view.valid && !view.pending && !view.invalid;
   bool value = (default_bits_ >> bit) & 1;
+
+  // results delivered at the start cycle and one cycle after it
+  if (usable && view.deliver_cycle == cycle_) cover("cond_result_at_deadline");
+  if (view.pending) {
+    for (const Result& result : results_in_flight_) {
+      if (result.bit == bit && result.tag == view.tag && result.deliver_cycle == cycle_ + 1) {
+        cover("cond_result_one_late");
+      }
+    }
+  }
+
   if (usable) {
     ++counts_.decisions_on_result;
     value = view.value;
@@ -250,7 +262,10 @@ void Model::decide(int channel) {
     notes_.push_back("ch" + std::to_string(channel) + " decides on bit " + std::to_string(bit) +
                      (usable ? " (result) " : " (default) ") + std::to_string(value ? 1 : 0));
   }
-  if (value == (cond == 1)) execute_pulse(channel, word);
+  const bool taken = value == (cond == 1);
+  cover_issue(word, cond == 1 ? (taken ? "if_set_taken" : "if_set_skipped")
+                              : (taken ? "if_clear_taken" : "if_clear_skipped"));
+  if (taken) execute_pulse(channel, word);
 }
 
 void Model::apply_rules() {
@@ -270,7 +285,10 @@ void Model::readout_sample(int input, int lane, int16_t sample) {
   Input& state = inputs_[input];
   Window& window = state.window;
   const uint64_t index = window.samples++;
-  if (full_scale(sample)) window.invalid = true;
+  if (full_scale(sample)) {
+    window.invalid = true;
+    cover("ro_full_scale_in_window");
+  }
 
   if (!window.charge) {
     const SinCos value = sincos(state.racc + static_cast<uint32_t>(lane) * state.nco_freq);
@@ -339,6 +357,7 @@ void Model::readout_finish(int input) {
   }
   if (invalid) value = false;
 
+  cover(window.charge ? "ro_window_charge" : "ro_window_reflect");
   post_result(window.bit, window.tag, cycle_ + LResult - LDeliver, value, invalid, window.unknown,
               !window.charge, window.sum_i, window.sum_q);
   shots_.push_back({input, window.bit, cycle_, cycle_ + LResult, value, invalid, false,
@@ -351,7 +370,10 @@ void Model::readout_end() {
     Input& state = inputs_[input];
     Window& window = state.window;
     if (window.active && cycle_ >= window.open && cycle_ <= window.last) {
-      if (state.oor) window.invalid = true;
+      if (state.oor) {
+        window.invalid = true;
+        cover("ro_oor_in_window");
+      }
       for (int lane = 0; lane < AdcLanes; ++lane) readout_sample(input, lane, state.adc[lane]);
       if (cycle_ == window.last) readout_finish(input);
     }
@@ -406,6 +428,7 @@ bool Model::readout_write(uint32_t address, uint32_t data, RegResult* result) {
     if (data & 1) {
       Window& window = state.window;
       if (window.active) {
+        cover(cycle_ < window.open ? "ro_reset_window_scheduled" : "ro_reset_window_open");
         post_result(window.bit, window.tag, cycle_, false, true);
         shots_.push_back({input, window.bit, cycle_, cycle_ + LDeliver, false, true, false, 0, 0, 0});
         window.active = false;

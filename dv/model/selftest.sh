@@ -10,8 +10,8 @@ mkdir -p "$out"
 exec 9>"$out/.selftest.lock"
 flock 9
 
-if ! g++ -std=c++17 -O2 -Wall -Wextra -Idv/model dv/model/kq_model_selftest.cpp \
-  dv/model/kq_isa.cpp dv/model/kq_dsp.cpp dv/model/kq_model.cpp dv/model/kq_model_host.cpp \
+if ! g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -Idv/harness dv/model/kq_model_selftest.cpp \
+  dv/harness/kq_cover.cpp dv/model/kq_isa.cpp dv/model/kq_dsp.cpp dv/model/kq_model.cpp dv/model/kq_model_host.cpp \
   dv/model/kq_model_readout.cpp dv/model/kq_model_cond.cpp dv/model/kq_model_stats.cpp \
   -o "$out/kq_model_selftest" >"$out/selftest.log" 2>&1; then
   cat "$out/selftest.log"
