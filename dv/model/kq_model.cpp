@@ -67,23 +67,23 @@ std::string Model::describe(int channel) const {
 // Cover counters
 // =============================================================================
 
+namespace {
+
+std::string lower(const char* text) {
+  std::string result;
+  for (; *text != '\0'; ++text) result += static_cast<char>(std::tolower(static_cast<unsigned char>(*text)));
+  return result;
+}
+
+}  // namespace
+
 void Model::cover_issue(uint64_t word, const char* mode) {
-  static const char* const names[] = {"illegal", "sta",  "stf",  "stp", "stap",
-                                      "rdo",     "wait", "sync", "bar", "end"};
-  const unsigned opcode = static_cast<unsigned>(field(word, 63, 60));
-  if (opcode > OpEnd) return;
-  std::string name = std::string("op_") + names[opcode];
+  std::string name = "op_" + lower(opcode_name(static_cast<unsigned>(field(word, 63, 60))));
   if (*mode != '\0') name += std::string("_") + mode;
   cover(name);
 }
 
-void Model::cover_code(const char* prefix, unsigned code) {
-  std::string name = prefix;
-  for (const char* letter = error_name(code); *letter != '\0'; ++letter) {
-    name += static_cast<char>(std::tolower(static_cast<unsigned char>(*letter)));
-  }
-  cover(name);
-}
+void Model::cover_code(const char* prefix, unsigned code) { cover(prefix + lower(error_name(code))); }
 
 // =============================================================================
 // Reset
