@@ -71,8 +71,16 @@ namespace {
 
 std::string lower(const char* text) {
   std::string result;
-  for (; *text != '\0'; ++text) result += static_cast<char>(std::tolower(static_cast<unsigned char>(*text)));
+  for (; *text != '\0'; ++text) {
+    result += static_cast<char>(std::tolower(static_cast<unsigned char>(*text)));
+  }
   return result;
+}
+
+bool conditional_pulse(uint64_t word) {
+  const unsigned opcode = static_cast<unsigned>(field(word, 63, 60));
+  const unsigned cond = static_cast<unsigned>(field(word, 56, 55));
+  return opcode >= OpSta && opcode <= OpStap && (cond == 1 || cond == 2);
 }
 
 }  // namespace
@@ -83,7 +91,9 @@ void Model::cover_issue(uint64_t word, const char* mode) {
   cover(name);
 }
 
-void Model::cover_code(const char* prefix, unsigned code) { cover(prefix + lower(error_name(code))); }
+void Model::cover_code(const char* prefix, unsigned code) {
+  cover(prefix + lower(error_name(code)));
+}
 
 // =============================================================================
 // Reset
@@ -543,14 +553,7 @@ void Model::execute(int channel, uint64_t word) {
       state.arm_waits.clear();
       state.next_start = now + field(word, 43, 28);
       state.pc = 0;
-      {
-        const uint64_t next = prog_[channel][state.bank][0];
-        const unsigned next_opcode = static_cast<unsigned>(field(next, 63, 60));
-        const unsigned next_cond = static_cast<unsigned>(field(next, 56, 55));
-        if (next_opcode >= OpSta && next_opcode <= OpStap && (next_cond == 1 || next_cond == 2)) {
-          cover("swap_cond_waiting");
-        }
-      }
+      if (conditional_pulse(prog_[channel][state.bank][0])) cover("swap_cond_waiting");
       return;
 
     default:
@@ -591,7 +594,9 @@ void Model::execute_pulse(int channel, uint64_t word) {
     return;
   }
   state.on = true;
-  if (!chain_.identity(channel)) cover(state.mode == 0 ? "rf_pulse_conditioned" : "dc_pulse_conditioned");
+  if (!chain_.identity(channel)) {
+    cover(state.mode == 0 ? "rf_pulse_conditioned" : "dc_pulse_conditioned");
+  }
   state.env_flat = env == 0;
   if (env != 0) state.env = descriptor(env);
   if (env != 0 && !envelope_known(state.env)) {
