@@ -5,6 +5,7 @@
 #include "kq_model.h"
 
 #include <algorithm>
+#include <cctype>
 #include <cstdio>
 
 #include "kq_dsp.h"
@@ -60,6 +61,38 @@ std::string Model::describe(int channel) const {
            state.amp, state.frame, state.on ? 1 : 0, state.mode, state.skew, state.bank,
            state.armed ? 1 : 0);
   return text;
+}
+
+// =============================================================================
+// Cover counters
+// =============================================================================
+
+namespace {
+
+std::string lower(const char* text) {
+  std::string result;
+  for (; *text != '\0'; ++text) {
+    result += static_cast<char>(std::tolower(static_cast<unsigned char>(*text)));
+  }
+  return result;
+}
+
+bool conditional_pulse(uint64_t word) {
+  const unsigned opcode = static_cast<unsigned>(field(word, 63, 60));
+  const unsigned cond = static_cast<unsigned>(field(word, 56, 55));
+  return opcode >= OpSta && opcode <= OpStap && (cond == 1 || cond == 2);
+}
+
+}  // namespace
+
+void Model::cover_issue(uint64_t word, const char* mode) {
+  std::string name = "op_" + lower(opcode_name(static_cast<unsigned>(field(word, 63, 60))));
+  if (*mode != '\0') name += std::string("_") + mode;
+  cover(name);
+}
+
+void Model::cover_code(const char* prefix, unsigned code) {
+  cover(prefix + lower(error_name(code)));
 }
 
 // =============================================================================
@@ -236,6 +269,7 @@ void Model::end_cycle(bool rst_n, unsigned trig) {
       }
     } else if (state.count > 0) {
       // A glitch is logged in the cycle the level returns.
+      if (state.count + 1 == width) cover("trigger_glitch_one_short");
       ++glitch_add_[trigger];
       log_event(SrcTrigger, ErrTriggerGlitch, static_cast<unsigned>(trigger));
       state.count = 0;
@@ -248,7 +282,13 @@ void Model::end_cycle(bool rst_n, unsigned trig) {
 
   // frames advance in every cycle
   for (Channel& state : channels_) {
-    for (Frame& frame : state.frames) frame.acc += 4 * frame.inc;
+    for (int index = 0; index < NumFrames; ++index) {
+      Frame& frame = state.frames[index];
+      if (uint64_t{frame.acc} + 4 * uint64_t{frame.inc} > 0xffffffffu) {
+        state.frame_wrapped[index] = true;
+      }
+      frame.acc += 4 * frame.inc;
+    }
   }
 
   ++cycle_;
@@ -281,6 +321,7 @@ void Model::halt(int channel, unsigned code, unsigned address, unsigned detail) 
   state.ended_bad = true;
   log_event(static_cast<unsigned>(channel), code, detail);
   rdo_cut(channel);
+  cover_code("halt_", code);
 }
 
 bool Model::start_command(uint32_t command) {
@@ -484,6 +525,8 @@ void Model::execute(int channel, uint64_t word) {
       const uint64_t duration = opcode == OpRdo ? field(word, 31, 0) : field(word, 43, 28);
       state.next_start = now + duration;
       ++state.pc;
+      if (pulse && cond == 0) cover_issue(word, "always");
+      if (opcode == OpRdo) cover_issue(word, "");
       if (pulse && cond != 0) {
         state.deferred = true;
         state.deferred_word = word;
@@ -505,12 +548,14 @@ void Model::execute(int channel, uint64_t word) {
     }
 
     case OpWait:
+      cover_issue(word, "");
       state.next_start = now + field(word, 43, 0);
       ++state.pc;
       return;
 
     case OpSync:
     case OpBar: {
+      cover_issue(word, "");
       const uint64_t timeout = field(word, 31, 0);
       state.wait = opcode == OpSync ? WaitSync : WaitBar;
       state.wait_start = now;
@@ -523,6 +568,7 @@ void Model::execute(int channel, uint64_t word) {
     }
 
     case OpEnd:
+      cover_issue(word, state.armed ? "swap" : "done");
       if (!state.armed) {
         finish(channel, ChDone);
         return;
@@ -537,6 +583,7 @@ void Model::execute(int channel, uint64_t word) {
       state.arm_waits.clear();
       state.next_start = now + field(word, 43, 28);
       state.pc = 0;
+      if (conditional_pulse(prog_[channel][state.bank][0])) cover("swap_cond_waiting");
       return;
 
     default:
@@ -553,6 +600,13 @@ void Model::execute_pulse(int channel, uint64_t word) {
 
   const unsigned frame = static_cast<unsigned>(field(word, 58, 57));
   Frame& target = state.frames[frame];
+
+  // mid-pulse frequency change on a wrapping frame
+  if (opcode == OpStf && state.on && frame == state.frame && state.frame_wrapped[frame]) {
+    cover("freq_change_on_wrap");
+  }
+  for (bool& wrapped : state.frame_wrapped) wrapped = false;
+
   state.frame = frame;
   if (opcode == OpSta) state.amp = static_cast<int32_t>(sign_extend(field(word, 15, 0), 16));
   if (opcode == OpStf) target.inc = static_cast<uint32_t>(field(word, 27, 0) << 4);
@@ -570,6 +624,9 @@ void Model::execute_pulse(int channel, uint64_t word) {
     return;
   }
   state.on = true;
+  if (!chain_.identity(channel)) {
+    cover(state.mode == 0 ? "rf_pulse_conditioned" : "dc_pulse_conditioned");
+  }
   state.env_flat = env == 0;
   if (env != 0) state.env = descriptor(env);
   if (env != 0 && !envelope_known(state.env)) {
@@ -660,6 +717,8 @@ void Model::resolve_stops() {
     const bool halted_now = state.state == ChDraining && state.final_state == ChHalted &&
                             state.drain_end == cycle_ + LDrain;
     if (halted_now) continue;
+    if (state.state == ChPrimed) cover("stop_primed");
+    if (state.state == ChRunning) cover("stop_running");
     if (state.state == ChPrimed || state.state == ChRunning) {
       finish(channel, ChStopped);
       rdo_cut(channel);
