@@ -36,8 +36,8 @@ The findings are listed below.
      - high
      - A skipped instruction acts as a WAIT of its duration. Exact zero is kept
        for idle, halted, stopped and reset channels.
-     - ``top_cond_skip`` (DC level held, off RF channel). The offsets of an off
-       RF channel are not checked at the top level yet.
+     - ``top_cond_skip`` (DC level held), ``top_cond_skip_offsets`` (off RF
+       channel with offsets, exact sample compare)
    * - DR-02
      - A START clear of channels 4 to 7 reset the readout NCO used by a window
        of channels 0 to 3.
@@ -107,7 +107,7 @@ The findings are listed below.
      - high
      - Fresh flags per side, counted once on the delivery that leaves both
        fresh and not pending.
-     - not written yet
+     - ``stats_model`` (simultaneous and staggered cases), ``top_stats_pairs``
    * - DR-12
      - An RDO in the middle of a weight burst read a half-written table.
      - medium
@@ -161,7 +161,7 @@ The cases below were found by reading the plan against the requirements.
      - high
      - Fresh is set on every delivery, valid or invalid. Both flags clear
        together, and the joint count only counts two valid results.
-     - not written yet
+     - ``stats_model``, ``top_stats_pairs``
    * - R2-3
      - The moving average at window open either started from zero or carried
        old samples, and both gave false blips.
@@ -190,3 +190,161 @@ The cases below were found by reading the plan against the requirements.
      - The lowest channel owns the bit. The other RDOs are rejected and logged
        without writing it.
      - ``top_ro_arbiter``
+
+4 Review of the channel-boundary change
+=======================================
+
+The change that registers every signal crossing a channel boundary (RDO
+announced L_ANN cycles ahead, registered arbitration and outcome view,
+barrier resolved from registered arrivals) was reviewed in the same way. The
+findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CB-1
+     - A delayed START with a readout clear was accepted with input 0 idle,
+       and another channel's RDO then opened a window that was 12 cycles in
+       when the clear fired. The outcome stayed valid.
+     - high
+     - The clear is checked again when it fires. A window with its start
+       before the clear cycle and its last sample at or after it gets an
+       invalid result, logged. A window that starts at or after the clear
+       cycle opens on the cleared phase and stays valid.
+     - ``top_ro_clear_recheck``, ``top_ro_clear``, ``readout_exact``
+   * - CB-2
+     - L_RESULT 11 plus L_OUT 20 gave 31 cycles, so a conditional pulse at
+       skew 5 missed the 32-cycle target.
+     - medium
+     - Feedback is L_RESULT plus L_OUT and at most 30 cycles at skew 0.
+       L_RESULT stays 10 and L_OUT 19.
+     - ``top_latency`` (reads the stage tables of the specification and
+       fails unless they add up), ``top_latency_cond``
+   * - CB-3
+     - A readout reset between an RDO's announcement and its start left the
+       bit pending and the input busy for good.
+     - medium
+     - A readout reset completes every RDO on its input that is announced,
+       scheduled or open with an invalid result under its tag, logs
+       ``RDO_CUT`` and frees the input.
+     - ``top_ro_reset_commit``, ``top_ro_reset_scheduled``, ``meas_unit``
+   * - CB-4
+     - A stop one cycle before an RDO's start made two channels take the
+       default on a bit that never changed, and a stop just after the start
+       cut the probe and still gave a valid outcome.
+     - medium
+     - The announcement commits the RDO. A halt or stop before its pulse ends
+       writes the bit invalid under the RDO's tag, logged, with no window or
+       an aborted one.
+     - ``top_rdo_cut``, ``meas_unit``, ``issue_engine``
+   * - CB-5
+     - A result exactly at the deadline had two expected outcomes, because the
+       decision was described both in the start cycle and one cycle earlier.
+     - low
+     - One rule: an instruction starting in *S* decides on the outcome
+       register of cycle *S*, which the view register holds in *S* - 1.
+     - ``top_ro_deadline`` (usable in the start cycle is used, one cycle
+       later is late)
+
+5 Findings on the RTL
+=====================
+
+The RTL was read as it would be before tape-out. The findings and their fixes
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RTL-1
+     - Three paths crossed the die in one cycle through logic at both ends:
+       the RDO announcement through the arbiter into every channel's
+       decision, the barrier release computed from eight arrivals, and the
+       envelope line address into the copy macros at the top level.
+     - high
+     - RDOs are announced from a flop L_ANN = 3 cycles ahead, arbitration is
+       registered and the outcome view is a register in the measurement unit.
+       The barrier works on registered arrivals and releases through a flop
+       (L_BAR 7). Each channel holds its own envelope copy and descriptor
+       table. L_START, L_SYNC and L_SWAP grew to 15, 5 and 9 cycles.
+     - ``top_latency``, ``top_ro_deadline``, ``top_bar_masks``,
+       ``top_bar_timeout``, ``top_random``, ``top_random_ro``,
+       ``issue_engine``, ``meas_unit``; boundary paths in ``make synth``
+   * - RTL-2
+     - A flat synthesis of about 3.7 million cells does not fit the machine.
+     - high
+     - ``make synth`` synthesizes ``kq_channel`` once, the top level with the
+       channels as black boxes, and times the linked netlist.
+     - ``make synth``
+   * - RTL-3
+     - The IIR state had no fraction bits, so a bias-tee correction with a
+       4,096-sample time constant kept a 5.8 % tilt.
+     - high
+     - The state carries 32 fraction bits and the decay is a 22-bit
+       coefficient, for time constants of 64 to 2^20 samples. The
+       specification derives a tolerance of 0.53125 LSB against a
+       double-precision filter.
+     - ``condchain_scipy`` (every sample against ``lfilter`` at both ends of
+       the range), ``condchain_exact``, ``top_dac_lfilter``
+   * - RTL-4
+     - The measurement unit logged one event per cycle and the trigger one
+       glitch per cycle, so simultaneous events vanished without reaching the
+       drop counter.
+     - medium
+     - The error log has one pending lane per event kind and channel (28
+       lanes). Every event makes a record or is counted by the drop counter.
+     - ``periph_errlog``, ``periph_trigger``, ``meas_unit``
+   * - RTL-5
+     - Two valid results with the same value on one bit in one cycle, one of
+       them stale, made the statistics add the stale one's sums.
+     - medium
+     - The statistics keep each bit's tag and add only the result written
+       under it.
+     - ``stats_model`` (stale case), ``top_stats_stale``
+   * - RTL-6
+     - The NCO spur figure was taken on the NCO testbench through a formula,
+       not at the DAC ports.
+     - medium
+     - The spur is also measured on 64K-sample captures of ``dac_i_o`` and
+       ``dac_q_o`` over all 50 frequencies, at identity and with real
+       coefficients.
+     - ``top_dac_spur``
+   * - RTL-7
+     - The register offsets of several blocks were defined inside their units,
+       so the software header could not be checked against them.
+     - low
+     - Every register map lives in ``kq_pkg`` and the header check covers all
+       of it.
+     - ``sw_header``
+   * - RTL-8
+     - The test of the readout and measurement register resets was named
+       ``unbuilt``.
+     - low
+     - Renamed after what it checks.
+     - ``top_ro_meas_regs``
+   * - RTL-9
+     - The covering column named tests not written yet for DR-11 and R2-2 and
+       an unmeasured slew loop for DR-13.
+     - low
+     - The column follows the tests and runs as they land.
+     - this table
+   * - RTL-10
+     - The default register reached every channel's decision through the
+       register write mux in the same cycle as the write, a fourth path
+       across the die.
+     - medium
+     - The default bits leave the measurement unit from the register's own
+       flop, so a DEFAULT write reaches the decisions one cycle after the
+       register.
+     - ``meas_unit``

@@ -258,9 +258,12 @@ The command is refused, and no channel starts, when any selected channel is
 busy (code ``START_BUSY``), when the absolute time is too near (code
 ``START_TIME``) or when the readout clear mask names an input with a window
 scheduled or open (code ``START_RO_CLEAR``). A refused command is logged with
-the channel mask in the detail field. The register write of a refused command
-still completes with OKAY, so software reads the log or SUMMARY to see the
-refusal.
+the channel mask in the detail field. The busy and readout-clear conditions
+are judged in cycle *C* + 1, and a window counts as scheduled from its RDO's
+start cycle *S*, so a START with a readout clear accepted in *C* >= *S* - 1 is
+refused. A window that starts later is covered by the check in the start cycle
+(section 5.4). The register write of a refused command still completes with
+OKAY, so software reads the log or SUMMARY to see the refusal.
 
 When a channel starts, it fetches from address 0 of its active bank and its
 run context is reset: amplitude 0, current frame 0, channel off, slew limiter
