@@ -2,6 +2,7 @@
 // kq_axi.cpp : AXI4-Lite and AXI4 masters with response checks
 // =============================================================================
 
+#include <algorithm>
 #include <cstdio>
 
 #include "kq_bench.h"
@@ -175,7 +176,10 @@ void LiteMaster::settle() {
     if (op->resp != expected.resp && op->resp != expected.alt_resp) {
       bench_->fail(what + ": " + resp_name(op->resp) + ", expected " + resp_name(expected.resp));
     } else if (!op->write && ((op->rdata ^ expected.data) & expected.care) != 0 &&
-               !(expected.alt_valid && ((op->rdata ^ expected.alt_data) & expected.care) == 0)) {
+               !(expected.alt_valid && ((op->rdata ^ expected.alt_data) & expected.care) == 0) &&
+               std::none_of(expected.choices.begin(), expected.choices.end(), [&](uint32_t choice) {
+                 return ((op->rdata ^ choice) & expected.care) == 0;
+               })) {
       bench_->fail(what + " accepted in cycle " + std::to_string(op->accept_cycle) + ": data " +
                    hex(op->rdata) + ", expected " + hex(expected.data) +
                    (expected.care != 0xffffffff ? " under mask " + hex(expected.care) : ""));

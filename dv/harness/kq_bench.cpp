@@ -66,9 +66,8 @@ void Bench::step() {
 
   // converters and the capture inputs
   drive_adc(&in);
-  in.cap_awready = chance(50);
-  in.cap_wready = chance(50);
-  in.cap_bvalid = false;
+  if (!in.rst_n) capture.drop();
+  capture.drive(&in);
 
   dut_->set(in);
   Outputs out;
@@ -77,6 +76,7 @@ void Bench::step() {
   if (in.rst_n) {
     lite.observe(in, out);
     mem.observe(in, out);
+    capture.observe(in, out);
   }
   dut_->edge();
   const std::string error = dut_->error();
@@ -260,9 +260,6 @@ void Bench::check_outputs(const Inputs& in, const Outputs& out) {
          (model.irq() ? "1" : "0") + " for the last " + std::to_string(IrqSlack + 1) + " cycles");
   }
 
-  // capture port is not built
-  if (out.cap_awvalid || out.cap_wvalid) fail("capture master raised AWVALID or WVALID");
-
   // handshake outputs while rst_n is low
   if (model.in_reset() && !in.rst_n) {
     const std::pair<const char*, bool> handshakes[] = {
@@ -271,6 +268,7 @@ void Bench::check_outputs(const Inputs& in, const Outputs& out) {
         {"s_axil_rvalid", out.axil_rvalid},   {"s_axi_awready", out.axi_awready},
         {"s_axi_wready", out.axi_wready},     {"s_axi_bvalid", out.axi_bvalid},
         {"s_axi_arready", out.axi_arready},   {"s_axi_rvalid", out.axi_rvalid},
+        {"m_axi_awvalid", out.cap_awvalid},   {"m_axi_wvalid", out.cap_wvalid},
         {"m_axi_bready", out.cap_bready && check_capture_ready}};
     std::string high;
     for (const auto& [name, value] : handshakes) {
@@ -368,6 +366,19 @@ int Bench::finish(const std::string& name) {
     printf("first-sample index: %llu pulses checked, %llu misplaced\n",
            static_cast<unsigned long long>(pulses_checked),
            static_cast<unsigned long long>(pulses_misplaced));
+  }
+  const CaptureTotals& totals = model.capture_totals();
+  if (totals.bursts > 0 || totals.produced > 0) {
+    printf("capture: %llu records produced, %llu checked, %llu dropped (%llu ahead of a written "
+           "record), %llu bursts, %llu beats, %llu empty beats, %llu error responses\n",
+           static_cast<unsigned long long>(totals.produced),
+           static_cast<unsigned long long>(totals.checked),
+           static_cast<unsigned long long>(totals.dropped),
+           static_cast<unsigned long long>(totals.skipped),
+           static_cast<unsigned long long>(totals.bursts),
+           static_cast<unsigned long long>(totals.beats),
+           static_cast<unsigned long long>(totals.empty_beats),
+           static_cast<unsigned long long>(totals.errors));
   }
   if (dac_mismatches_ > 0) {
     printf("DAC: %llu of %llu samples differ\n", static_cast<unsigned long long>(dac_mismatches_),

@@ -11,6 +11,7 @@
 #include <string>
 #include <vector>
 
+#include "kq_axi_slave.h"
 #include "kq_model.h"
 #include "kq_ports.h"
 
@@ -201,6 +202,7 @@ class Bench {
   Model model;
   LiteMaster lite{this};
   MemMaster mem{this};
+  AxiSlave capture{this};
   std::mt19937_64 rng;
   BenchOptions options;
   bool gaps = false;

@@ -106,7 +106,18 @@ class VerilatorDut : public Dut {
     out->axi_rvalid = top.s_axi_rvalid;
 
     out->cap_awvalid = top.m_axi_awvalid;
+    out->cap_awid = top.m_axi_awid;
+    out->cap_awaddr = top.m_axi_awaddr;
+    out->cap_awlen = top.m_axi_awlen;
+    out->cap_awsize = top.m_axi_awsize;
+    out->cap_awburst = top.m_axi_awburst;
+    out->cap_awcache = top.m_axi_awcache;
+    out->cap_awprot = top.m_axi_awprot;
     out->cap_wvalid = top.m_axi_wvalid;
+    out->cap_wdata[0] = (uint64_t{top.m_axi_wdata[1]} << 32) | top.m_axi_wdata[0];
+    out->cap_wdata[1] = (uint64_t{top.m_axi_wdata[3]} << 32) | top.m_axi_wdata[2];
+    out->cap_wstrb = top.m_axi_wstrb;
+    out->cap_wlast = top.m_axi_wlast;
     out->cap_bready = top.m_axi_bready;
 
     for (int channel = 0; channel < NumChannels; ++channel) {

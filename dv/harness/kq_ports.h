@@ -82,7 +82,17 @@ struct Outputs {
   bool axi_rvalid = false;
 
   bool cap_awvalid = false;
+  unsigned cap_awid = 0;
+  uint64_t cap_awaddr = 0;
+  unsigned cap_awlen = 0;
+  unsigned cap_awsize = 0;
+  unsigned cap_awburst = 0;
+  unsigned cap_awcache = 0;
+  unsigned cap_awprot = 0;
   bool cap_wvalid = false;
+  uint64_t cap_wdata[2] = {};
+  unsigned cap_wstrb = 0;
+  bool cap_wlast = false;
   bool cap_bready = false;
 
   int16_t dac_i[NumChannels][Lanes] = {};

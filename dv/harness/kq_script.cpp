@@ -151,6 +151,9 @@ class Runner {
   void name(const Line& line, const LiteHandle& lite, const MemHandle& mem);
   void do_align(const Line& line);
   void do_logdrain();
+  void do_logcount(const Line& line);
+  void do_capslave(const Line& line);
+  void do_capture(const Line& line);
 
   Bench* bench_;
   Loader loader_;
@@ -750,6 +753,106 @@ void Runner::do_logdrain() {
   }
 }
 
+// Pops every record and checks that the records of the given source and
+// code plus LOG_DROPS add up to the number of events.
+void Runner::do_logcount(const Line& line) {
+  allow(line, {"events", "src", "code"});
+  int64_t records = 0;
+  for (int count = 0; count < 40 && !bench_->stopped(); ++count) {
+    LiteHandle status = bench_->lite.read(RegErrlogBase + RegLogStatus);
+    wait_for(status);
+    if (bench_->stopped() || status->dropped || (status->rdata & 0x1f) == 0) break;
+    LiteHandle low = bench_->lite.read(RegErrlogBase + RegLogTimeLo, true);
+    LiteHandle high = bench_->lite.read(RegErrlogBase + RegLogTimeHi, true);
+    LiteHandle info = bench_->lite.read(RegErrlogBase + RegLogInfo, true);
+    wait_for(info);
+    if (bench_->stopped() || info->dropped) return;
+    const uint64_t time = (uint64_t{high->rdata & 0xffff} << 32) | low->rdata;
+    const std::string problem = bench_->model.log_resolve(time, info->rdata);
+    if (!problem.empty()) {
+      bench_->fail(problem);
+      return;
+    }
+    const int64_t source = (info->rdata >> 24) & 0xf;
+    const int64_t code = (info->rdata >> 16) & 0xff;
+    if ((!has(line, "src") || source == key(line, "src", 0)) &&
+        (!has(line, "code") || code == key(line, "code", 0))) {
+      ++records;
+    }
+  }
+  LiteHandle drops = bench_->lite.read(RegErrlogBase + RegLogDrops);
+  wait_for(drops);
+  if (bench_->stopped() || drops->dropped) return;
+  const int64_t events = key(line, "events", 0);
+  printf("logcount: %lld records and %u drops for %lld events\n", static_cast<long long>(records),
+         drops->rdata, static_cast<long long>(events));
+  if (records + drops->rdata != events) {
+    error(std::to_string(records) + " records and " + std::to_string(drops->rdata) +
+          " drops for " + std::to_string(events) + " events");
+  }
+}
+
+// capslave [aw= w= b=] [hold=0|1] [error=N] [resp=slverr|decerr]
+void Runner::do_capslave(const Line& line) {
+  allow(line, {"aw", "w", "b", "hold", "error", "resp"});
+  AxiSlave& slave = bench_->capture;
+  slave.aw_ready = static_cast<int>(key(line, "aw", slave.aw_ready));
+  slave.w_ready = static_cast<int>(key(line, "w", slave.w_ready));
+  slave.b_valid = static_cast<int>(key(line, "b", slave.b_valid));
+  slave.hold_b = key(line, "hold", slave.hold_b) != 0;
+  if (has(line, "error")) {
+    const std::string resp = has(line, "resp") ? line.keys.at("resp") : "slverr";
+    slave.errors[static_cast<uint64_t>(key(line, "error", 0))] = resp_value(resp);
+  }
+}
+
+// capture check [written= dropped= skipped= errors=] | consume | bursts N
+void Runner::do_capture(const Line& line) {
+  allow(line, {"written", "dropped", "skipped", "errors", "timeout"});
+  const std::string verb = line.words.size() > 1 ? line.words[1] : "";
+  const uint32_t block = RegCapBase;
+  if (verb == "check") {
+    const CaptureTotals& totals = bench_->model.capture_totals();
+    printf("capture check: %llu produced, %llu checked, %llu dropped, %llu ahead of a written "
+           "record, %llu error responses\n",
+           static_cast<unsigned long long>(totals.produced),
+           static_cast<unsigned long long>(totals.checked),
+           static_cast<unsigned long long>(totals.dropped),
+           static_cast<unsigned long long>(totals.skipped),
+           static_cast<unsigned long long>(totals.errors));
+    const std::pair<const char*, uint64_t> figures[] = {{"written", totals.checked},
+                                                        {"dropped", totals.dropped},
+                                                        {"skipped", totals.skipped},
+                                                        {"errors", totals.errors}};
+    for (const auto& [name, seen] : figures) {
+      if (has(line, name) && static_cast<uint64_t>(key(line, name, 0)) != seen) {
+        error(std::string("capture ") + name + " is " + std::to_string(seen) + ", test expects " +
+              std::to_string(key(line, name, 0)));
+      }
+    }
+  } else if (verb == "consume") {
+    // The host frees everything written so far.
+    LiteHandle wptr = bench_->lite.read(block + RegCapWptr);
+    wait_for(wptr);
+    if (wptr->dropped || bench_->stopped()) return;
+    LiteHandle rptr = bench_->lite.write(block + RegCapRptr, wptr->rdata);
+    wait_for(rptr);
+  } else if (verb == "bursts" && line.words.size() == 3) {
+    const size_t wanted = static_cast<size_t>(value(line.words[2]));
+    const uint64_t limit = bench_->cycle() + static_cast<uint64_t>(key(line, "timeout", 5000));
+    while (bench_->capture.outstanding() < wanted && !bench_->stopped()) {
+      if (bench_->cycle() > limit) {
+        error("capture master has " + std::to_string(bench_->capture.outstanding()) +
+              " bursts outstanding");
+        return;
+      }
+      bench_->step();
+    }
+  } else {
+    error("capture takes check, consume or bursts N");
+  }
+}
+
 void Runner::do_state(const Line& line) {
   allow(line, {"ch", "is"});
   const int channel = static_cast<int>(key(line, "ch", 0));
@@ -810,9 +913,9 @@ void Runner::command(const Line& line, size_t* index, const std::vector<Line>& l
     bench_->backpressure = key(line, "backpressure", bench_->backpressure) != 0;
     bench_->check_capture_ready = key(line, "capture_ready", bench_->check_capture_ready) != 0;
   } else if (verb == "reset") {
-    allow(line, {"cycles"});
+    allow(line, {"cycles", "tail"});
     bench_->reset(static_cast<int>(key(line, "cycles", 8)));
-    bench_->run(static_cast<uint64_t>(key(line, "cycles", 8)) + 1);
+    bench_->run(static_cast<uint64_t>(key(line, "cycles", 8) + key(line, "tail", 1)));
   } else if (verb == "wait") {
     bench_->run(static_cast<uint64_t>(value(line.words.at(1))));
   } else if (verb == "until") {
@@ -877,6 +980,12 @@ void Runner::command(const Line& line, size_t* index, const std::vector<Line>& l
     do_align(line);
   } else if (verb == "logdrain") {
     do_logdrain();
+  } else if (verb == "logcount") {
+    do_logcount(line);
+  } else if (verb == "capslave") {
+    do_capslave(line);
+  } else if (verb == "capture") {
+    do_capture(line);
   } else if (verb == "adc") {
     do_adc(line);
   } else if (verb == "shot") {

@@ -119,6 +119,7 @@ void Model::reset_state() {
   for (uint32_t& add : glitch_add_) add = 0;
   irq_ = false;
   readout_reset_state();
+  capture_reset_state();
 }
 
 // =============================================================================
@@ -147,6 +148,7 @@ void Model::begin_cycle() {
   irq_status_ |= irq_status_set_;
   irq_status_set_ = 0;
   log_advance();
+  capture_begin();
 
   // drain completions
   for (Channel& state : channels_) {

@@ -13,6 +13,7 @@
 #include <vector>
 
 #include "kq_isa.h"
+#include "kq_model_capture.h"
 
 namespace kq {
 
@@ -28,6 +29,7 @@ struct RegResult {
   bool alt_valid = false;      // alt_data is also correct
   uint32_t alt_data = 0;
   bool log_probe = false;      // LOG_INFO pop, matched with log_resolve()
+  std::vector<uint32_t> choices;  // further values that are also correct
 };
 
 struct LogRecord {
@@ -120,6 +122,15 @@ class Model {
   MemCheck mem_b(int handle, unsigned dut_resp);
   int mem_ar(uint32_t address, unsigned length, unsigned size, unsigned burst);
   MemCheck mem_r(int handle, unsigned beat, unsigned dut_resp, uint64_t dut_data);
+
+  // AXI4 capture master, handshakes of the current cycle
+  int capture_aw(uint64_t address, unsigned length);
+  void capture_w(int handle, const uint64_t data[2], unsigned strobe);
+  void capture_b(int handle, unsigned resp);
+  void capture_port(bool busy, bool new_address);
+  const CaptureTotals& capture_totals() const { return capture_.totals; }
+  uint64_t capture_ring_base() const { return capture_.base; }
+  uint64_t capture_ring_bytes() const { return uint64_t{1} << capture_.size_log2; }
 
   // Introspection
   unsigned state(int channel) const { return channels_[channel].state; }
@@ -403,6 +414,23 @@ class Model {
   void forget(uint32_t address, unsigned strobe);
   bool envelope_known(const Descriptor& entry) const;
 
+  // capture
+  void capture_reset_state();
+  void capture_begin();
+  void capture_raw_cycle(int input);
+  void capture_raw_cut(int input);
+  void capture_result(int input, const Window& window, uint64_t write_cycle, bool value,
+                      bool invalid, bool loose);
+  void capture_emit(unsigned stream, CaptureRecord record);
+  void capture_slot_done();
+  void capture_resolve(unsigned stream, size_t count, bool inferred);
+  void capture_stop(const std::string& why);
+  bool capture_idle() const;
+  bool capture_busy() const;
+  bool capture_write(uint32_t address, uint32_t data, RegResult* result);
+  uint32_t capture_read(uint32_t address, RegResult* result);
+  unsigned capture_irq_unknown() const;
+
   // ---------------------------------------------------------------------------
   // Data
   // ---------------------------------------------------------------------------
@@ -429,6 +457,7 @@ class Model {
 
   // readout, outcome register and feedback
   std::array<Input, NumInputs> inputs_;
+  CaptureState capture_;
   std::array<OutcomeBit, NumResultBits> bits_;
   uint32_t view_before_[4] = {};
   uint32_t ro_status_before_[NumInputs] = {};

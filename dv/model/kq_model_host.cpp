@@ -59,6 +59,7 @@ bool Model::reg_result(int ticket, RegResult* result) {
 bool Model::register_mapped(uint32_t address) const {
   const uint32_t offset = address & 0xff;
   if (readout_mapped(address)) return true;
+  if ((address & 0xff00) == RegCapBase) return offset <= RegCapDrops;
   switch (address & 0xff00) {
     case RegGlobalBase:
       return offset <= RegScratch;
@@ -97,6 +98,8 @@ void Model::apply_write(const PendingWrite& write) {
     refuse(ErrRegValue);
   } else if (readout_mapped(address)) {
     readout_write(address, data, &result);
+  } else if ((address & 0xff00) == RegCapBase) {
+    capture_write(address, data, &result);
   } else if ((address & 0xff00) == RegGlobalBase) {
     if (offset == RegScratch) scratch_ = data;
   } else if ((address & 0xff00) == RegTimebaseBase) {
@@ -224,6 +227,7 @@ uint32_t Model::read_register(uint32_t address, bool log_probe, RegResult* resul
     return 0;
   }
   if (readout_mapped(address)) return readout_read(address, result);
+  if ((address & 0xff00) == RegCapBase) return capture_read(address, result);
 
   switch (address & 0xff00) {
     case RegGlobalBase:
@@ -299,6 +303,7 @@ uint32_t Model::read_register(uint32_t address, bool log_probe, RegResult* resul
         case RegLogSticky:
           return log_sticky_;
         case RegIrqStatus:
+          result->care &= ~capture_irq_unknown();
           return irq_status_ | (held > 0 ? 1u : 0u);
         case RegIrqEnable:
           return irq_enable_;

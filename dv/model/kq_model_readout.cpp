@@ -146,6 +146,10 @@ void Model::readout_issue() {
       if (rejected_count_ != 0xffffffffu) ++rejected_count_;
       if (owner) {
         post_result(request.bit, tag, cycle_, false, true);
+        Window rejected;
+        rejected.bit = request.bit;
+        rejected.tag = tag;
+        capture_result(static_cast<int>(request.input), rejected, cycle_, false, true, true);
         shots_.push_back({static_cast<int>(request.input), request.bit, cycle_, cycle_ + LDeliver,
                           false, true, true, 0, 0, 0});
       }
@@ -331,6 +335,7 @@ void Model::readout_finish(int input) {
   if (invalid) value = false;
 
   post_result(window.bit, window.tag, cycle_ + LResult - LDeliver, value, invalid, window.unknown);
+  capture_result(input, window, cycle_ + LResult - LDeliver, value, invalid, false);
   shots_.push_back({input, window.bit, cycle_, cycle_ + LResult, value, invalid, false,
                     window.sum_i, window.sum_q, decision});
   window.active = false;
@@ -343,6 +348,7 @@ void Model::readout_end() {
     if (window.active && cycle_ >= window.open && cycle_ <= window.last) {
       if (state.oor) window.invalid = true;
       for (int lane = 0; lane < AdcLanes; ++lane) readout_sample(input, lane, state.adc[lane]);
+      capture_raw_cycle(input);
       if (cycle_ == window.last) readout_finish(input);
     }
     state.racc += 2 * state.nco_freq;
@@ -397,6 +403,8 @@ bool Model::readout_write(uint32_t address, uint32_t data, RegResult* result) {
       Window& window = state.window;
       if (window.active) {
         post_result(window.bit, window.tag, cycle_, false, true);
+        capture_raw_cut(input);
+        capture_result(input, window, cycle_, false, true, true);
         shots_.push_back({input, window.bit, cycle_, cycle_ + LDeliver, false, true, false, 0, 0, 0});
         window.active = false;
       }

@@ -12,7 +12,7 @@ flock 9
 
 if ! g++ -std=c++17 -O2 -Wall -Wextra -Idv/model dv/model/kq_model_selftest.cpp \
   dv/model/kq_isa.cpp dv/model/kq_dsp.cpp dv/model/kq_model.cpp dv/model/kq_model_host.cpp \
-  dv/model/kq_model_readout.cpp \
+  dv/model/kq_model_readout.cpp dv/model/kq_model_capture.cpp \
   -o "$out/kq_model_selftest" >"$out/selftest.log" 2>&1; then
   cat "$out/selftest.log"
   echo "FAIL model self-test: build"

@@ -1,0 +1,127 @@
+// =============================================================================
+// kq_model_capture.h : capture engine state of the model
+// =============================================================================
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <string>
+#include <vector>
+
+namespace kq {
+
+// =============================================================================
+// Register map and record layout
+// =============================================================================
+
+constexpr uint32_t RegCapBase = 0x4000;
+constexpr uint32_t RegCapCtrl = 0x00;
+constexpr uint32_t RegCapCmd = 0x04;
+constexpr uint32_t RegCapStatus = 0x08;
+constexpr uint32_t RegCapBaseLo = 0x0c;
+constexpr uint32_t RegCapBaseHi = 0x10;
+constexpr uint32_t RegCapSize = 0x14;
+constexpr uint32_t RegCapWptr = 0x18;
+constexpr uint32_t RegCapRptr = 0x1c;
+constexpr uint32_t RegCapThreshold = 0x20;
+constexpr uint32_t RegCapDrops = 0x24;
+
+constexpr unsigned CapStatusIdle = 1;
+constexpr unsigned CapStatusStopped = 2;
+constexpr unsigned CapStatusOverflow = 4;
+
+constexpr unsigned CapKindRaw = 1;
+constexpr unsigned CapKindResult = 2;
+constexpr unsigned CapRecordBytes = 32;
+constexpr unsigned CapBeatBytes = 16;
+constexpr unsigned CapRecordSamples = 8;
+constexpr unsigned CapMinSizeLog2 = 12;
+constexpr unsigned CapMaxSizeLog2 = 32;
+constexpr unsigned CapMaxBeats = 16;
+constexpr unsigned CapMaxBursts = 4;
+constexpr uint64_t CapTagMask = uint64_t{0xf} << 56;
+
+// =============================================================================
+// State
+// =============================================================================
+
+// One record as the model expects it. Bits clear in care are not compared,
+// and an optional record may be missing from the ring without a drop.
+struct CaptureRecord {
+  uint64_t words[4] = {};
+  uint64_t care[4] = {~uint64_t{0}, ~uint64_t{0}, ~uint64_t{0}, ~uint64_t{0}};
+  bool optional = false;
+  uint64_t tag = 0;
+  uint64_t made = 0;  // model cycle in which the record was produced
+};
+
+struct CaptureBurst {
+  uint64_t address = 0;
+  unsigned length = 0;
+  uint64_t aw_cycle = 0;
+  std::vector<std::array<uint64_t, 2>> data;
+  std::vector<unsigned> strobe;
+};
+
+struct CaptureSlot {
+  uint64_t words[4] = {};
+  bool written[2] = {};
+};
+
+struct CaptureTotals {
+  uint64_t produced = 0;
+  uint64_t checked = 0;
+  uint64_t dropped = 0;
+  uint64_t skipped = 0;  // dropped ahead of a later record of its stream
+  uint64_t bursts = 0;
+  uint64_t beats = 0;
+  uint64_t empty_beats = 0;
+  uint64_t errors = 0;
+};
+
+struct CaptureState {
+  // registers
+  unsigned ctrl = 0;
+  uint64_t base = 0;
+  unsigned size_log2 = CapMinSizeLog2;
+  uint32_t rptr = 0;
+  uint32_t threshold = 0;
+  uint32_t drops = 0;
+  bool drops_unsure = false;
+  bool overflow_seen = false;
+  bool overflow_unsure = false;
+  bool overflow_armed = true;
+  bool ever_enabled = false;
+
+  // engine
+  bool stopped = false;
+  uint64_t stop_cycle = 0;
+  bool stop_cleared = false;
+  uint64_t clear_cycle = 0;
+  bool draining = false;
+  uint64_t reset_cycle = 0;
+  bool order_known = true;  // bursts follow each other through the ring
+  uint64_t next_offset = 0;
+  uint32_t okay_records = 0;
+  uint32_t wptr = 0;
+  std::deque<std::pair<uint64_t, uint32_t>> wptr_history;
+  uint64_t last_activity = 0;
+  uint64_t busy_from = 0;
+  bool port_busy = false;
+
+  // records
+  std::array<std::deque<CaptureRecord>, 4> streams;
+  std::vector<CaptureRecord> due;
+  std::array<CaptureRecord, 2> raw;
+  std::array<unsigned, 2> raw_count = {};
+  std::map<uint64_t, uint64_t> tags;  // model tag to the tag seen in the ring
+  std::map<int, CaptureBurst> bursts;
+  std::map<uint64_t, CaptureSlot> slots;
+  int next_handle = 1;
+  CaptureTotals totals;
+};
+
+}  // namespace kq
