@@ -780,12 +780,13 @@ void Runner::do_logcount(const Line& line) {
       ++records;
     }
   }
+  const int64_t events = key(line, "events", 0);
+  printf("logcount: %lld records for %lld events\n", static_cast<long long>(records),
+         static_cast<long long>(events));
   LiteHandle drops = bench_->lite.read(RegErrlogBase + RegLogDrops);
   wait_for(drops);
   if (bench_->stopped() || drops->dropped) return;
-  const int64_t events = key(line, "events", 0);
-  printf("logcount: %lld records and %u drops for %lld events\n", static_cast<long long>(records),
-         drops->rdata, static_cast<long long>(events));
+  printf("logcount: LOG_DROPS %u\n", drops->rdata);
   if (records + drops->rdata != events) {
     error(std::to_string(records) + " records and " + std::to_string(drops->rdata) +
           " drops for " + std::to_string(events) + " events");
