@@ -809,7 +809,7 @@ void Runner::do_capslave(const Line& line) {
 
 // capture check [written= dropped= skipped= errors=] | consume | bursts N
 void Runner::do_capture(const Line& line) {
-  allow(line, {"written", "dropped", "skipped", "errors", "timeout"});
+  allow(line, {"written", "dropped", "skipped", "errors", "timeout", "dropped_min"});
   const std::string verb = line.words.size() > 1 ? line.words[1] : "";
   const uint32_t block = RegCapBase;
   if (verb == "check") {
@@ -825,6 +825,10 @@ void Runner::do_capture(const Line& line) {
                                                         {"dropped", totals.dropped},
                                                         {"skipped", totals.skipped},
                                                         {"errors", totals.errors}};
+    if (totals.dropped < static_cast<uint64_t>(key(line, "dropped_min", 0))) {
+      error("capture dropped " + std::to_string(totals.dropped) + " records, test expects at least " +
+            std::to_string(key(line, "dropped_min", 0)));
+    }
     for (const auto& [name, seen] : figures) {
       if (has(line, name) && static_cast<uint64_t>(key(line, name, 0)) != seen) {
         error(std::string("capture ") + name + " is " + std::to_string(seen) + ", test expects " +

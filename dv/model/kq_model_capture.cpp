@@ -128,8 +128,14 @@ void Model::capture_resolve(unsigned stream, size_t count, bool inferred) {
     if (state.drops != 0xffffffffu) ++state.drops;
     state.overflow_seen = true;
     if (state.overflow_armed) {
+      // The drop found first need not be the first one, so the entry may
+      // come from any record still unwritten.
+      uint64_t earliest = record.made;
+      for (const auto& other : state.streams) {
+        if (!other.empty()) earliest = std::min(earliest, other.front().made);
+      }
       state.overflow_armed = false;
-      log_event(SrcCapture, ErrCaptureOverflow, 0, time_at(record.made), time_);
+      log_event(SrcCapture, ErrCaptureOverflow, 0, time_at(earliest), time_);
     }
   }
 }
