@@ -33,7 +33,7 @@ class AxiSlave {
   int w_ready = -1;
   int b_valid = -1;
   bool hold_b = false;
-  std::map<uint64_t, unsigned> errors;  // burst number, from 1, to its BRESP
+  std::map<uint64_t, unsigned> errors;  // burst number, counted from 1, to its BRESP
 
  private:
   struct Burst {

@@ -793,7 +793,8 @@ void Runner::do_logcount(const Line& line) {
   }
 }
 
-// capslave [aw= w= b=] [hold=0|1] [error=N] [resp=slverr|decerr]
+// capslave [aw= w= b=] [hold=0|1] [error=N] [resp=slverr|decerr], with the
+// error on the Nth burst from now
 void Runner::do_capslave(const Line& line) {
   allow(line, {"aw", "w", "b", "hold", "error", "resp"});
   AxiSlave& slave = bench_->capture;
@@ -803,7 +804,8 @@ void Runner::do_capslave(const Line& line) {
   slave.hold_b = key(line, "hold", slave.hold_b) != 0;
   if (has(line, "error")) {
     const std::string resp = has(line, "resp") ? line.keys.at("resp") : "slverr";
-    slave.errors[static_cast<uint64_t>(key(line, "error", 0))] = resp_value(resp);
+    slave.errors[slave.bursts_accepted() + static_cast<uint64_t>(key(line, "error", 1))] =
+        resp_value(resp);
   }
 }
 

@@ -23,6 +23,7 @@ constexpr uint64_t BusySlack = 3;
 constexpr uint64_t PointerSlack = 16;
 
 constexpr size_t WptrHistory = 64;
+constexpr uint64_t HeldMargin = 4;
 constexpr size_t DropChoices = 64;
 constexpr uint64_t LooseHeader = uint64_t{0xff} << 48;
 constexpr uint64_t LooseFlags = uint64_t{3} << 33;
@@ -106,8 +107,16 @@ void Model::capture_emit(unsigned stream, CaptureRecord record) {
   record.made = cycle_;
   state.last_activity = cycle_;
   if (state.draining || state.stopped) {
-    // The specification does not say whether these count as drops.
-    if (!record.optional) state.drops_unsure = true;
+    // A stopped engine keeps what its FIFO holds, so only a record beyond
+    // the FIFO and a few staging registers is surely dropped and logged.
+    if (record.optional) return;
+    state.drops_unsure = true;
+    if (++state.held_records == CapFifoRecords + HeldMargin && state.overflow_armed) {
+      state.overflow_armed = false;
+      state.overflow_seen = true;
+      const uint64_t from = state.stopped ? state.stop_cycle : state.reset_cycle;
+      log_event(SrcCapture, ErrCaptureOverflow, 0, time_at(from), time_);
+    }
     return;
   }
   if (!record.optional) ++state.totals.produced;
@@ -146,6 +155,7 @@ void Model::capture_stop(const std::string& why) {
   if (state.stopped) return;
   state.stopped = true;
   state.stop_cycle = cycle_;
+  state.held_records = 0;
   state.order_known = false;
   bool pending = false;
   for (const auto& queue : state.streams) {
@@ -426,6 +436,7 @@ bool Model::capture_write(uint32_t address, uint32_t data, RegResult* result) {
       if (data & 1) {
         state.draining = true;
         state.reset_cycle = cycle_;
+        state.held_records = 0;
         state.order_known = false;
         state.stopped = false;
         state.stop_cleared = true;

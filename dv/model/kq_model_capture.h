@@ -43,6 +43,7 @@ constexpr unsigned CapMaxSizeLog2 = 32;
 constexpr unsigned CapMaxBeats = 16;
 constexpr unsigned CapMaxBursts = 4;
 constexpr uint64_t CapTagMask = uint64_t{0xf} << 56;
+constexpr uint64_t CapFifoRecords = 32;
 
 // =============================================================================
 // State
@@ -102,6 +103,7 @@ struct CaptureState {
   bool stop_cleared = false;
   uint64_t clear_cycle = 0;
   bool draining = false;
+  uint64_t held_records = 0;  // produced while stopped or draining
   uint64_t reset_cycle = 0;
   bool order_known = true;  // bursts follow each other through the ring
   uint64_t next_offset = 0;
