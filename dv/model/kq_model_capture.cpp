@@ -106,16 +106,19 @@ void Model::capture_emit(unsigned stream, CaptureRecord record) {
   CaptureState& state = capture_;
   record.made = cycle_;
   state.last_activity = cycle_;
+  // A draining engine drops every new record. A stopped one keeps what its
+  // FIFO holds, so only a record beyond the FIFO and a few staging
+  // registers is surely dropped.
   if (state.draining || state.stopped) {
-    // A stopped engine keeps what its FIFO holds, so only a record beyond
-    // the FIFO and a few staging registers is surely dropped and logged.
     if (record.optional) return;
     state.drops_unsure = true;
-    if (++state.held_records == CapFifoRecords + HeldMargin && state.overflow_armed) {
+    ++state.held_records;
+    const bool sure = state.draining || state.held_records == CapFifoRecords + HeldMargin;
+    if (sure && state.overflow_armed) {
       state.overflow_armed = false;
       state.overflow_seen = true;
-      const uint64_t from = state.stopped ? state.stop_cycle : state.reset_cycle;
-      log_event(SrcCapture, ErrCaptureOverflow, 0, time_at(from), time_);
+      const uint64_t from = state.draining ? cycle_ : state.stop_cycle;
+      log_event(SrcCapture, ErrCaptureOverflow, 0, time_at(from), time_at(cycle_ + PointerSlack));
     }
     return;
   }
