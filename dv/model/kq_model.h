@@ -39,6 +39,7 @@ struct LogRecord {
   unsigned code = 0;
   unsigned alt_code = 0;  // a second code that is also correct, 0 for none
   unsigned detail = 0;
+  int lane = -1;
 };
 
 // One result as handed to the outcome register
@@ -289,6 +290,7 @@ class Model {
     bool value;
     bool invalid;
     bool unknown;
+    int input;
   };
 
   struct Trigger {
@@ -382,7 +384,7 @@ class Model {
   void readout_views(uint32_t views[4], uint32_t status[NumInputs]) const;
   bool readout_mapped(uint32_t address) const;
   void post_result(unsigned bit, uint64_t tag, uint64_t write_cycle, bool value, bool invalid,
-                   bool unknown = false);
+                   bool unknown = false, int input = 0);
   uint32_t unknown_bits() const;
   void compute_outputs();
   void record_locks();
@@ -392,7 +394,7 @@ class Model {
   void halt(int channel, unsigned code, unsigned address, unsigned detail);
   int32_t envelope(const Channel& channel, uint64_t sample) const;
   void log_event(unsigned source, unsigned code, unsigned detail, uint64_t time_low,
-                 uint64_t time_high);
+                 uint64_t time_high, int lane = -1);
   void log_event(unsigned source, unsigned code, unsigned detail) {
     log_event(source, code, detail, time_, time_);
   }
@@ -496,8 +498,8 @@ class Model {
   std::deque<std::pair<uint64_t, unsigned>> lock_history_;
 
   // error log
-  std::array<LogRecord, NumErrSources> log_slot_{};
-  std::array<bool, NumErrSources> log_slot_full_{};
+  std::array<LogRecord, NumLogLanes> log_slot_{};
+  std::array<bool, NumLogLanes> log_slot_full_{};
   std::deque<LogRecord> log_fifo_;
   std::vector<LogRecord> log_events_;
   unsigned log_pointer_ = 0;

@@ -15,6 +15,13 @@ constexpr uint64_t DescFieldMask = 0x0000000f7fff3fffull;
 constexpr size_t LockHistory = 16384;
 constexpr size_t LogMatchDepth = 8;
 
+// error log lanes other than one per source
+constexpr int LaneTrigger = 9;
+constexpr int LaneHostReg = 13;
+constexpr int LaneHostMem = 14;
+constexpr int LaneRo0 = 15;
+constexpr int LaneCapture = 27;
+
 // lock history bits of the weight memories, one per input
 constexpr unsigned WeightLockBit = 17;
 constexpr unsigned WeightResetBit = 19;
@@ -379,8 +386,9 @@ uint32_t Model::summary_word() const {
 // =============================================================================
 
 void Model::log_event(unsigned source, unsigned code, unsigned detail, uint64_t time_low,
-                      uint64_t time_high) {
+                      uint64_t time_high, int lane) {
   LogRecord record;
+  record.lane = lane;
   record.time_low = time_low;
   record.time_high = time_high;
   record.source = source;
@@ -394,25 +402,51 @@ void Model::log_event(unsigned source, unsigned code, unsigned detail, uint64_t 
 void Model::log_advance() {
   // arbiter
   if (log_count() < static_cast<size_t>(LogDepth)) {
-    for (int step = 0; step < NumErrSources; ++step) {
-      const unsigned source = (log_pointer_ + step) % NumErrSources;
-      if (log_slot_full_[source]) {
-        log_fifo_.push_back(log_slot_[source]);
-        log_slot_full_[source] = false;
-        log_pointer_ = (source + 1) % NumErrSources;
+    for (int step = 0; step < NumLogLanes; ++step) {
+      const unsigned lane = (log_pointer_ + step) % NumLogLanes;
+      if (log_slot_full_[lane]) {
+        log_fifo_.push_back(log_slot_[lane]);
+        log_slot_full_[lane] = false;
+        log_pointer_ = (lane + 1) % NumLogLanes;
         break;
       }
     }
   }
 
-  // events of the previous cycle
-  for (const LogRecord& record : log_events_) {
+  // events of the previous cycle, each into its lane
+  for (LogRecord& record : log_events_) {
+    if (record.lane < 0) {
+      switch (record.source) {
+        case SrcTrigger:
+          record.lane = LaneTrigger + static_cast<int>(record.detail & 3);
+          break;
+        case SrcHostReg:
+          record.lane = LaneHostReg;
+          break;
+        case SrcHostMem:
+          record.lane = LaneHostMem;
+          break;
+        case SrcRo0:
+        case SrcRo1:
+          record.lane = LaneRo0 + static_cast<int>(record.source - SrcRo0);
+          break;
+        case SrcMeas:
+          record.lane = LaneMeasRdo;
+          break;
+        case SrcCapture:
+          record.lane = LaneCapture;
+          break;
+        default:
+          record.lane = static_cast<int>(record.source);
+          break;
+      }
+    }
     log_sticky_ |= 1u << record.source;
-    if (log_slot_full_[record.source]) {
+    if (log_slot_full_[record.lane]) {
       if (log_drops_ != 0xffffffffu) ++log_drops_;
     } else {
-      log_slot_[record.source] = record;
-      log_slot_full_[record.source] = true;
+      log_slot_[record.lane] = record;
+      log_slot_full_[record.lane] = true;
     }
   }
   log_events_.clear();

@@ -61,9 +61,9 @@ std::vector<ShotRecord> Model::take_shots() {
 }
 
 void Model::post_result(unsigned bit, uint64_t tag, uint64_t write_cycle, bool value, bool invalid,
-                        bool unknown) {
+                        bool unknown, int input) {
   results_in_flight_.push_back(
-      {write_cycle, write_cycle + LDeliver, bit, tag, value && !invalid, invalid, unknown});
+      {write_cycle, write_cycle + LDeliver, bit, tag, value && !invalid, invalid, unknown, input});
 }
 
 uint32_t Model::unknown_bits() const {
@@ -141,11 +141,11 @@ void Model::readout_issue() {
       bit.tag = tag;
     }
     if (code != ErrNone) {
-      log_event(SrcMeas, code, request.bit);
+      log_event(SrcMeas, code, request.bit, time_, time_, LaneMeasRdo + channel);
       ++counts_.rejected;
       if (rejected_count_ != 0xffffffffu) ++rejected_count_;
       if (owner) {
-        post_result(request.bit, tag, cycle_, false, true);
+        post_result(request.bit, tag, cycle_, false, true, false, static_cast<int>(request.input));
         Window rejected;
         rejected.bit = request.bit;
         rejected.tag = tag;
@@ -181,7 +181,8 @@ void Model::deliver_results() {
     if (bit.tag != result->tag) {
       ++counts_.stale;
       if (stale_count_ != 0xffffffffu) ++stale_count_;
-      log_event(SrcMeas, ErrStaleResult, result->bit, time_at(result->write_cycle), time_);
+      log_event(SrcMeas, ErrStaleResult, result->bit, time_at(result->write_cycle), time_,
+                LaneMeasStale + result->input);
     } else {
       bit.valid = true;
       bit.value = result->value;
@@ -334,7 +335,8 @@ void Model::readout_finish(int input) {
   }
   if (invalid) value = false;
 
-  post_result(window.bit, window.tag, cycle_ + LResult - LDeliver, value, invalid, window.unknown);
+  post_result(window.bit, window.tag, cycle_ + LResult - LDeliver, value, invalid, window.unknown,
+              input);
   capture_result(input, window, cycle_ + LResult - LDeliver, value, invalid, false);
   shots_.push_back({input, window.bit, cycle_, cycle_ + LResult, value, invalid, false,
                     window.sum_i, window.sum_q, decision});
@@ -402,7 +404,7 @@ bool Model::readout_write(uint32_t address, uint32_t data, RegResult* result) {
     if (data & 1) {
       Window& window = state.window;
       if (window.active) {
-        post_result(window.bit, window.tag, cycle_, false, true);
+        post_result(window.bit, window.tag, cycle_, false, true, false, input);
         capture_raw_cut(input);
         capture_result(input, window, cycle_, false, true, true);
         shots_.push_back({input, window.bit, cycle_, cycle_ + LDeliver, false, true, false, 0, 0, 0});
