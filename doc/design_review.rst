@@ -71,7 +71,7 @@ The findings are listed below.
      - high
      - Capture reset and the error stop drain every burst and response. The
        pointer advances over OKAY records only.
-     - ``capture_drain``
+     - ``capture_drain``, ``top_cap_reset``, ``top_cap_error``
    * - DR-07
      - A skew write on a running channel replayed 160 samples, and window
        settings changed under an open window.
