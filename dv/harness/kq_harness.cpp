@@ -18,7 +18,8 @@ void usage() {
       "usage: kq_harness --test NAME [--seed N | --seeds FIRST:LAST] [--cases DIR]\n"
       "                  [--capture CHANNEL --capture-file FILE.npy] [--limit CYCLES]\n"
       "                  [--gaps 0|1] [--backpressure 0|1] [--verbose] [+verilator+...]\n"
-      "NAME is random, random_ro, latency or the name of a .kqt file in the cases folder.\n");
+      "NAME is random, random_ro, random_cap, latency or the name of a .kqt file in the cases\n"
+      "folder.\n");
 }
 
 bool parse_number(const std::string& text, uint64_t* value) {
@@ -90,7 +91,8 @@ int main(int argc, char** argv) {
   if (seeds.empty()) seeds.push_back(1);
 
   const std::string path = cases + "/" + test + ".kqt";
-  const bool generated = test == "random" || test == "random_ro" || test == "latency";
+  const bool generated =
+      test == "random" || test == "random_ro" || test == "random_cap" || test == "latency";
   if (!generated && !std::ifstream(path)) {
     printf("ERROR no test %s (looked for %s)\n", test.c_str(), path.c_str());
     return 2;
@@ -112,8 +114,8 @@ int main(int argc, char** argv) {
     bench.gaps = gaps >= 0 ? gaps != 0 : seed > 1;
     bench.backpressure = backpressure >= 0 ? backpressure != 0 : seed > 1;
 
-    if (test == "random" || test == "random_ro") {
-      kq::run_random(&bench, test == "random_ro");
+    if (test == "random" || test == "random_ro" || test == "random_cap") {
+      kq::run_random(&bench, test != "random", test == "random_cap");
     } else if (test == "latency") {
       kq::run_latency(&bench);
     } else {

@@ -20,10 +20,13 @@ constexpr uint64_t MaxWindow = 48;
 constexpr unsigned BitsPerInput = 8;
 constexpr unsigned MaxConditionals = 12;
 
+// capture
+constexpr uint64_t CaptureQuiet = 150;
+
 class RandomTest {
  public:
-  RandomTest(Bench* bench, bool readout)
-      : bench_(*bench), rng_(bench->rng), loader_(bench), readout_(readout) {}
+  RandomTest(Bench* bench, bool readout, bool capture)
+      : bench_(*bench), rng_(bench->rng), loader_(bench), readout_(readout), capture_(capture) {}
   int run();
 
  private:
@@ -44,6 +47,8 @@ class RandomTest {
   void readout_checks();
   bool readout_slot(int channel, std::vector<uint64_t>* words);
   int64_t conditional_bit(int channel);
+  void capture_setup();
+  void capture_traffic();
 
   Bench& bench_;
   std::mt19937_64& rng_;
@@ -65,6 +70,11 @@ class RandomTest {
   uint64_t shots_ = 0;
   uint64_t ones_ = 0;
   uint64_t invalids_ = 0;
+
+  // The host frees the ring from a WPTR read now and then.
+  bool capture_ = false;
+  unsigned consume_percent_ = 0;
+  LiteHandle wptr_read_;
 };
 
 uint64_t RandomTest::word(const std::string& mnemonic, const AsmFields& fields) {
@@ -360,6 +370,46 @@ void RandomTest::readout_checks() {
 }
 
 // =============================================================================
+// Capture
+// =============================================================================
+
+// A random ring, stream mix and slave behaviour for the whole test
+void RandomTest::capture_setup() {
+  // A host that never frees the smallest ring fills it, so records are
+  // dropped.
+  consume_percent_ = static_cast<unsigned>(pick(3));
+  const unsigned size_log2 =
+      static_cast<unsigned>(CapMinSizeLog2 + (consume_percent_ == 0 ? 0 : pick(5)));
+  const uint64_t base = (rng_() & 0xffffffffffull) & ~((uint64_t{1} << size_log2) - 1);
+  write_reg(RegCapBase + RegCapSize, size_log2);
+  write_reg(RegCapBase + RegCapBaseHi, static_cast<uint32_t>(base >> 32));
+  write_reg(RegCapBase + RegCapBaseLo, static_cast<uint32_t>(base));
+  write_reg(RegCapBase + RegCapThreshold, static_cast<uint32_t>(pick(1u << size_log2)));
+  write_reg(RegCapBase + RegCapCtrl, static_cast<uint32_t>(1 + pick(7)));
+  AxiSlave& slave = bench_.capture;
+  slave.aw_ready = static_cast<int>(30 + pick(71));
+  slave.w_ready = static_cast<int>(30 + pick(71));
+  slave.b_valid = static_cast<int>(30 + pick(71));
+  printf("capture: ring of %llu bytes at 0x%llx, CTRL %u, ready %d %d %d percent, host %u "
+         "percent\n",
+         static_cast<unsigned long long>(uint64_t{1} << size_log2),
+         static_cast<unsigned long long>(base), bench_.model.capture_ctrl(), slave.aw_ready,
+         slave.w_ready, slave.b_valid, consume_percent_);
+}
+
+void RandomTest::capture_traffic() {
+  if (wptr_read_) {
+    if (!wptr_read_->done) return;
+    if (!wptr_read_->dropped) bench_.lite.write(RegCapBase + RegCapRptr, wptr_read_->rdata);
+    wptr_read_.reset();
+    return;
+  }
+  if (bench_.lite.idle() && chance(consume_percent_)) {
+    wptr_read_ = bench_.lite.read(RegCapBase + RegCapWptr);
+  }
+}
+
+// =============================================================================
 // Run
 // =============================================================================
 
@@ -467,9 +517,19 @@ void RandomTest::start_run() {
     if (!busy && guard > 20) break;
     traffic();
     if (readout_) readout_traffic();
+    if (capture_) capture_traffic();
     bench_.step();
   }
   bench_.wait_idle();
+
+  // The model counts a record as dropped only once the engine is quiet.
+  if (capture_) {
+    bench_.run(CaptureQuiet);
+    bench_.lite.read(RegCapBase + RegCapWptr);
+    bench_.lite.read(RegCapBase + RegCapDrops);
+    bench_.lite.read(RegCapBase + RegCapStatus);
+    bench_.wait_idle();
+  }
 }
 
 void RandomTest::finish_checks() {
@@ -494,6 +554,7 @@ int RandomTest::run() {
   bench_.run(10);
   setup();
   if (readout_) readout_setup();
+  if (capture_) capture_setup();
   const int runs = chance(50) ? 2 : 1;
   for (int run = 0; run < runs && !bench_.stopped(); ++run) {
     for (bool& flag : conditional_) flag = false;
@@ -520,8 +581,8 @@ int RandomTest::run() {
 
 }  // namespace
 
-int run_random(Bench* bench, bool readout) {
-  RandomTest test(bench, readout);
+int run_random(Bench* bench, bool readout, bool capture) {
+  RandomTest test(bench, readout, capture);
   return test.run();
 }
 

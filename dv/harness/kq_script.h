@@ -29,7 +29,7 @@ class Loader {
 };
 
 int run_script(Bench* bench, const std::string& path);
-int run_random(Bench* bench, bool readout);
+int run_random(Bench* bench, bool readout, bool capture = false);
 int run_latency(Bench* bench);
 
 }  // namespace kq

@@ -130,6 +130,7 @@ class Model {
   void capture_b(int handle, unsigned resp);
   void capture_port(bool busy, bool new_address);
   const CaptureTotals& capture_totals() const { return capture_.totals; }
+  unsigned capture_ctrl() const { return capture_.ctrl; }
   uint64_t capture_ring_base() const { return capture_.base; }
   uint64_t capture_ring_bytes() const { return uint64_t{1} << capture_.size_log2; }
 
@@ -506,6 +507,7 @@ class Model {
   uint32_t log_drops_ = 0;
   unsigned log_sticky_ = 0;
   size_t pending_pops_ = 0;
+  size_t log_held_before_ = 0;  // records held before this cycle's arbiter move
 
   // outputs
   // STATUS and SUMMARY of the previous cycle

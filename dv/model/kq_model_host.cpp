@@ -278,6 +278,9 @@ uint32_t Model::read_register(uint32_t address, bool log_probe, RegResult* resul
       const size_t held = log_count();
       switch (offset) {
         case RegLogStatus:
+          // The latency from an event to the FIFO is not specified, so a
+          // record that has just arrived may be missing.
+          if (log_held_before_ != held) result->choices.push_back(static_cast<uint32_t>(log_held_before_));
           return static_cast<uint32_t>(held);
         case RegLogTimeLo:
         case RegLogTimeHi:
@@ -400,6 +403,8 @@ void Model::log_event(unsigned source, unsigned code, unsigned detail, uint64_t 
 // An event fills its source slot in the next cycle, and the arbiter moves one
 // slot per cycle into the FIFO.
 void Model::log_advance() {
+  log_held_before_ = log_count();
+
   // arbiter
   if (log_count() < static_cast<size_t>(LogDepth)) {
     for (int step = 0; step < NumLogLanes; ++step) {
