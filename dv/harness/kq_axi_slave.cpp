@@ -13,11 +13,11 @@ namespace kq {
 
 namespace {
 
-constexpr unsigned CapSize16 = 4;
-constexpr unsigned CapCache = 0x3;
-constexpr uint64_t Page = 4096;
+constexpr unsigned CapSize16    = 4;
+constexpr unsigned CapCache     = 0x3;
+constexpr uint64_t Page         = 4096;
 constexpr size_t EarlyBeatLimit = 64;
-constexpr uint64_t BeatLimit = 5000;
+constexpr uint64_t BeatLimit    = 5000;
 
 std::string hex(uint64_t value) {
   char text[24];

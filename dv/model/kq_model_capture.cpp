@@ -11,9 +11,9 @@ namespace kq {
 
 namespace {
 
-// The specification gives no latency for the engine, so the model only
-// judges it idle after this many cycles without production or port traffic.
-// Records still unwritten by then were dropped.
+// The engine has no fixed latency, so the model judges it idle only after
+// this many cycles without production or port traffic. Records still
+// unwritten by then were dropped.
 constexpr uint64_t IdleSlack = 64;
 
 // cycles with a burst outstanding before STATUS must read busy
@@ -22,12 +22,12 @@ constexpr uint64_t BusySlack = 3;
 // cycles from a response to the WPTR or STATUS change it causes
 constexpr uint64_t PointerSlack = 16;
 
-constexpr size_t WptrHistory = 64;
-constexpr uint64_t HeldMargin = 4;
-constexpr size_t DropChoices = 64;
+constexpr size_t WptrHistory   = 64;
+constexpr uint64_t HeldMargin  = 4;
+constexpr size_t DropChoices   = 64;
 constexpr uint64_t LooseHeader = uint64_t{0xff} << 48;
-constexpr uint64_t LooseFlags = uint64_t{3} << 33;
-constexpr unsigned FullStrobe = 0xffff;
+constexpr uint64_t LooseFlags  = uint64_t{3} << 33;
+constexpr unsigned FullStrobe  = 0xffff;
 
 std::string hex(uint64_t value) {
   char text[24];
@@ -126,8 +126,7 @@ void Model::capture_emit(unsigned stream, CaptureRecord record) {
   state.streams[stream].push_back(record);
 }
 
-// The first count records of a stream left the model without reaching the
-// ring. Inferred drops are logged when the model finds them.
+// Drops of the first count records of a stream
 void Model::capture_resolve(unsigned stream, size_t count, bool inferred) {
   CaptureState& state = capture_;
   std::deque<CaptureRecord>& queue = state.streams[stream];
@@ -200,8 +199,8 @@ void Model::capture_raw_cycle(int input) {
   }
 }
 
-// A readout reset ends the window early. Whether its partial record is
-// written is not specified, so it is optional and only its header counts.
+// A readout reset may or may not write the partial record of the window it
+// ends, so the record is optional and only its header is compared.
 void Model::capture_raw_cut(int input) {
   CaptureState& state = capture_;
   unsigned& count = state.raw_count[input];
@@ -214,8 +213,8 @@ void Model::capture_raw_cut(int input) {
   count = 0;
 }
 
-// A result of a rejected RDO or a readout reset is loose: the text does not
-// say whether it makes a record, nor what its time and sums would be.
+// A result of a rejected RDO or a readout reset may or may not make a
+// record, and its time and sums are open, so only its flags are compared.
 void Model::capture_result(int input, const Window& window, uint64_t write_cycle, bool value,
                            bool invalid, bool loose) {
   CaptureRecord record;
@@ -386,8 +385,7 @@ void Model::capture_slot_done() {
     queue.pop_front();
     ++state.totals.checked;
 
-    // Tags are not numbered by the specification, so one RDO must show one
-    // tag in all of its records.
+    // Tag numbering is free, so only one tag per RDO is required.
     const uint64_t tag = (slot.words[0] & CapTagMask) >> 56;
     const auto known = state.tags.find(record.tag);
     if (known == state.tags.end()) {
@@ -568,8 +566,7 @@ uint32_t Model::capture_read(uint32_t address, RegResult* result) {
   }
 }
 
-// The threshold, overflow and error causes follow engine timing that the
-// specification leaves open.
+// The threshold, overflow and error causes follow the engine's own timing.
 unsigned Model::capture_irq_unknown() const { return capture_.ever_enabled ? 0x38u : 0u; }
 
 }  // namespace kq

@@ -17,33 +17,33 @@ namespace kq {
 // Register map and record layout
 // =============================================================================
 
-constexpr uint32_t RegCapBase = 0x4000;
-constexpr uint32_t RegCapCtrl = 0x00;
-constexpr uint32_t RegCapCmd = 0x04;
-constexpr uint32_t RegCapStatus = 0x08;
-constexpr uint32_t RegCapBaseLo = 0x0c;
-constexpr uint32_t RegCapBaseHi = 0x10;
-constexpr uint32_t RegCapSize = 0x14;
-constexpr uint32_t RegCapWptr = 0x18;
-constexpr uint32_t RegCapRptr = 0x1c;
+constexpr uint32_t RegCapBase      = 0x4000;
+constexpr uint32_t RegCapCtrl      = 0x00;
+constexpr uint32_t RegCapCmd       = 0x04;
+constexpr uint32_t RegCapStatus    = 0x08;
+constexpr uint32_t RegCapBaseLo    = 0x0c;
+constexpr uint32_t RegCapBaseHi    = 0x10;
+constexpr uint32_t RegCapSize      = 0x14;
+constexpr uint32_t RegCapWptr      = 0x18;
+constexpr uint32_t RegCapRptr      = 0x1c;
 constexpr uint32_t RegCapThreshold = 0x20;
-constexpr uint32_t RegCapDrops = 0x24;
+constexpr uint32_t RegCapDrops     = 0x24;
 
-constexpr unsigned CapStatusIdle = 1;
-constexpr unsigned CapStatusStopped = 2;
+constexpr unsigned CapStatusIdle     = 1;
+constexpr unsigned CapStatusStopped  = 2;
 constexpr unsigned CapStatusOverflow = 4;
 
-constexpr unsigned CapKindRaw = 1;
-constexpr unsigned CapKindResult = 2;
-constexpr unsigned CapRecordBytes = 32;
-constexpr unsigned CapBeatBytes = 16;
+constexpr unsigned CapKindRaw       = 1;
+constexpr unsigned CapKindResult    = 2;
+constexpr unsigned CapRecordBytes   = 32;
+constexpr unsigned CapBeatBytes     = 16;
 constexpr unsigned CapRecordSamples = 8;
-constexpr unsigned CapMinSizeLog2 = 12;
-constexpr unsigned CapMaxSizeLog2 = 32;
-constexpr unsigned CapMaxBeats = 16;
-constexpr unsigned CapMaxBursts = 4;
-constexpr uint64_t CapTagMask = uint64_t{0xf} << 56;
-constexpr uint64_t CapFifoRecords = 32;
+constexpr unsigned CapMinSizeLog2   = 12;
+constexpr unsigned CapMaxSizeLog2   = 32;
+constexpr unsigned CapMaxBeats      = 16;
+constexpr unsigned CapMaxBursts     = 4;
+constexpr uint64_t CapTagMask       = uint64_t{0xf} << 56;
+constexpr uint64_t CapFifoRecords   = 32;
 
 // =============================================================================
 // State

@@ -278,8 +278,8 @@ uint32_t Model::read_register(uint32_t address, bool log_probe, RegResult* resul
       const size_t held = log_count();
       switch (offset) {
         case RegLogStatus:
-          // The latency from an event to the FIFO is not specified, so a
-          // record that has just arrived may be missing.
+          // The latency from an event to the FIFO is free, so a record that
+          // has just arrived may be missing.
           if (log_held_before_ != held) result->choices.push_back(static_cast<uint32_t>(log_held_before_));
           return static_cast<uint32_t>(held);
         case RegLogTimeLo:
