@@ -369,10 +369,12 @@ int Bench::finish(const std::string& name) {
   }
   const CaptureTotals& totals = model.capture_totals();
   if (totals.bursts > 0 || totals.produced > 0) {
-    printf("capture: %llu records produced, %llu checked, %llu dropped (%llu ahead of a written "
-           "record), %llu bursts, %llu beats, %llu empty beats, %llu error responses\n",
+    printf("capture: %llu records produced, %llu checked (%llu optional), %llu dropped (%llu ahead "
+           "of a written record), %llu bursts, %llu beats, %llu empty beats, %llu error "
+           "responses\n",
            static_cast<unsigned long long>(totals.produced),
            static_cast<unsigned long long>(totals.checked),
+           static_cast<unsigned long long>(totals.optional),
            static_cast<unsigned long long>(totals.dropped),
            static_cast<unsigned long long>(totals.skipped),
            static_cast<unsigned long long>(totals.bursts),

@@ -384,6 +384,10 @@ void Model::capture_slot_done() {
     const CaptureRecord record = queue.front();
     queue.pop_front();
     ++state.totals.checked;
+    if (record.optional) {
+      ++state.totals.optional;
+      notes_.push_back(where + " is an optional record");
+    }
 
     // Tag numbering is free, so only one tag per RDO is required.
     const uint64_t tag = (slot.words[0] & CapTagMask) >> 56;

@@ -75,6 +75,7 @@ struct CaptureSlot {
 struct CaptureTotals {
   uint64_t produced = 0;
   uint64_t checked = 0;
+  uint64_t optional = 0;  // checked records the model did not require
   uint64_t dropped = 0;
   uint64_t skipped = 0;  // dropped ahead of a later record of its stream
   uint64_t bursts = 0;
