@@ -428,6 +428,7 @@ class Model {
   void capture_slot_done();
   void capture_resolve(unsigned stream, size_t count, bool inferred);
   void capture_stop(const std::string& why);
+  void capture_judge_drops();
   bool capture_idle() const;
   bool capture_busy() const;
   bool capture_write(uint32_t address, uint32_t data, RegResult* result);

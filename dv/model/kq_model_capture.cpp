@@ -23,6 +23,10 @@ constexpr uint64_t BusySlack = 3;
 constexpr uint64_t PointerSlack = 16;
 
 constexpr size_t WptrHistory   = 64;
+constexpr size_t RingHistory   = 16384;
+constexpr size_t SentHistory   = 4096;
+constexpr uint64_t DropFloor   = 28;
+constexpr uint64_t AdmitWindow = 8;
 constexpr uint64_t HeldMargin  = 4;
 constexpr size_t DropChoices   = 64;
 constexpr uint64_t LooseHeader = uint64_t{0xff} << 48;
@@ -87,6 +91,7 @@ void Model::capture_begin() {
     for (unsigned stream = 0; stream < state.streams.size(); ++stream) {
       capture_resolve(stream, state.streams[stream].size(), true);
     }
+    capture_judge_drops();
     if (state.draining) {
       state.draining = false;
       state.wptr = 0;
@@ -100,6 +105,38 @@ void Model::capture_begin() {
 
   state.wptr_history.emplace_back(cycle_, state.wptr);
   while (state.wptr_history.size() > WptrHistory) state.wptr_history.pop_front();
+  state.rings.push_back({cycle_, state.wptr, state.rptr});
+  while (state.rings.size() > RingHistory) state.rings.pop_front();
+}
+
+// Once every record is settled, each drop must have met a FIFO holding at
+// least DropFloor records or a ring within two records of full. The floor
+// sits four records below the FIFO's 32, because occupancy is only seen at
+// the port and admission lags production by a few cycles.
+void Model::capture_judge_drops() {
+  CaptureState& state = capture_;
+  const uint64_t ring = uint64_t{1} << state.size_log2;
+  const uint64_t capacity = ring / CapRecordBytes - 1;
+  for (const uint64_t made : state.drop_cycles) {
+    if (state.rings.empty() || made < state.rings.front().cycle) continue;
+    bool explained = false;
+    for (uint64_t at = made; at <= made + AdmitWindow && !explained; ++at) {
+      uint64_t queued = 0;
+      for (const auto& [record_made, record_sent] : state.sent) {
+        if (record_made <= at + AdmitWindow && record_sent > at) ++queued;
+      }
+      const CaptureRing& pointers = state.rings[std::min<uint64_t>(at - state.rings.front().cycle,
+                                                                   state.rings.size() - 1)];
+      const uint64_t held = ((pointers.wptr - pointers.rptr) & (ring - 1)) / CapRecordBytes;
+      explained = queued >= DropFloor || held + queued + 2 >= capacity;
+    }
+    if (!explained) {
+      errors_.push_back("capture record produced at time " + std::to_string(time_at(made)) +
+                        " was dropped with fewer than " + std::to_string(DropFloor) +
+                        " records queued and room in the ring");
+    }
+  }
+  state.drop_cycles.clear();
 }
 
 void Model::capture_emit(unsigned stream, CaptureRecord record) {
@@ -136,6 +173,7 @@ void Model::capture_resolve(unsigned stream, size_t count, bool inferred) {
     if (record.optional) continue;
     ++state.totals.dropped;
     if (!inferred) ++state.totals.skipped;
+    state.drop_cycles.push_back(record.made);
     if (state.drops != 0xffffffffu) ++state.drops;
     state.overflow_seen = true;
     if (state.overflow_armed) {
@@ -300,6 +338,7 @@ void Model::capture_w(int handle, const uint64_t data[2], unsigned strobe) {
   if (found == capture_.bursts.end()) return;
   found->second.data.push_back({data[0], data[1]});
   found->second.strobe.push_back(strobe);
+  found->second.cycles.push_back(cycle_);
 }
 
 void Model::capture_b(int handle, unsigned resp) {
@@ -341,6 +380,7 @@ void Model::capture_b(int handle, unsigned resp) {
     slot.words[2 * half] = burst.data[beat][0];
     slot.words[2 * half + 1] = burst.data[beat][1];
     slot.written[half] = true;
+    slot.sent = std::max(slot.sent, burst.cycles[beat]);
   }
   capture_slot_done();
 }
@@ -384,6 +424,8 @@ void Model::capture_slot_done() {
     const CaptureRecord record = queue.front();
     queue.pop_front();
     ++state.totals.checked;
+    state.sent.emplace_back(record.made, slot.sent);
+    while (state.sent.size() > SentHistory) state.sent.pop_front();
     if (record.optional) {
       ++state.totals.optional;
       notes_.push_back(where + " is an optional record");

@@ -65,11 +65,20 @@ struct CaptureBurst {
   uint64_t aw_cycle = 0;
   std::vector<std::array<uint64_t, 2>> data;
   std::vector<unsigned> strobe;
+  std::vector<uint64_t> cycles;
 };
 
 struct CaptureSlot {
   uint64_t words[4] = {};
   bool written[2] = {};
+  uint64_t sent = 0;  // cycle of the last beat
+};
+
+// Ring pointers of one cycle, to judge a drop found later
+struct CaptureRing {
+  uint64_t cycle;
+  uint32_t wptr;
+  uint32_t rptr;
 };
 
 struct CaptureTotals {
@@ -123,6 +132,9 @@ struct CaptureState {
   std::map<uint64_t, uint64_t> tags;  // model tag to the tag seen in the ring
   std::map<int, CaptureBurst> bursts;
   std::map<uint64_t, CaptureSlot> slots;
+  std::deque<std::pair<uint64_t, uint64_t>> sent;  // production and last beat of written records
+  std::deque<CaptureRing> rings;
+  std::vector<uint64_t> drop_cycles;
   int next_handle = 1;
   CaptureTotals totals;
 };
