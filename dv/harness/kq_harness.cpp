@@ -18,7 +18,8 @@ void usage() {
       "usage: kq_harness --test NAME [--seed N | --seeds FIRST:LAST] [--cases DIR]\n"
       "                  [--capture CHANNEL --capture-file FILE.npy] [--limit CYCLES]\n"
       "                  [--gaps 0|1] [--backpressure 0|1] [--verbose] [+verilator+...]\n"
-      "NAME is random, random_ro, random_cond, latency, latency_cond or a .kqt file in the cases folder.\n");
+      "NAME is random, random_ro, random_cond, random_cap, latency, latency_cond or a .kqt file\n"
+      "in the cases folder.\n");
 }
 
 bool parse_number(const std::string& text, uint64_t* value) {
@@ -91,7 +92,7 @@ int main(int argc, char** argv) {
 
   const std::string path = cases + "/" + test + ".kqt";
   const bool generated = test == "random" || test == "random_ro" || test == "random_cond" ||
-                         test == "latency" || test == "latency_cond";
+                         test == "random_cap" || test == "latency" || test == "latency_cond";
   if (!generated && !std::ifstream(path)) {
     printf("ERROR no test %s (looked for %s)\n", test.c_str(), path.c_str());
     return 2;
@@ -113,8 +114,9 @@ int main(int argc, char** argv) {
     bench.gaps = gaps >= 0 ? gaps != 0 : seed > 1;
     bench.backpressure = backpressure >= 0 ? backpressure != 0 : seed > 1;
 
-    if (test == "random" || test == "random_ro" || test == "random_cond") {
-      kq::run_random(&bench, test == "random_ro", test == "random_cond");
+    if (test == "random" || test == "random_ro" || test == "random_cond" || test == "random_cap") {
+      kq::run_random(&bench, test == "random_ro" || test == "random_cap", test == "random_cond",
+                     test == "random_cap");
     } else if (test == "latency" || test == "latency_cond") {
       kq::run_latency(&bench, test == "latency_cond");
     } else {

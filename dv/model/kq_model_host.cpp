@@ -60,6 +60,7 @@ bool Model::reg_result(int ticket, RegResult* result) {
 bool Model::register_mapped(uint32_t address) const {
   const uint32_t offset = address & 0xff;
   if (readout_mapped(address)) return true;
+  if ((address & 0xff00) == RegCapBase) return offset <= RegCapDrops;
   switch (address & 0xff00) {
     case RegGlobalBase:
       return offset <= RegScratch;
@@ -100,6 +101,8 @@ void Model::apply_write(const PendingWrite& write) {
     refuse(ErrRegValue);
   } else if (readout_mapped(address)) {
     readout_write(address, data, &result);
+  } else if ((address & 0xff00) == RegCapBase) {
+    capture_write(address, data, &result);
   } else if ((address & 0xff00) == RegGlobalBase) {
     if (offset == RegScratch) scratch_ = data;
   } else if ((address & 0xff00) == RegTimebaseBase) {
@@ -242,6 +245,7 @@ uint32_t Model::read_register(uint32_t address, bool log_probe, RegResult* resul
     return 0;
   }
   if (readout_mapped(address)) return readout_read(address, result);
+  if ((address & 0xff00) == RegCapBase) return capture_read(address, result);
 
   switch (address & 0xff00) {
     case RegGlobalBase:
@@ -285,6 +289,9 @@ uint32_t Model::read_register(uint32_t address, bool log_probe, RegResult* resul
       const size_t held = log_count();
       switch (offset) {
         case RegLogStatus:
+          // The latency from an event to the FIFO is free, so a record that
+          // has just arrived may be missing.
+          if (log_held_before_ != held) result->choices.push_back(static_cast<uint32_t>(log_held_before_));
           return static_cast<uint32_t>(held);
         case RegLogTimeLo:
         case RegLogTimeHi:
@@ -317,6 +324,7 @@ uint32_t Model::read_register(uint32_t address, bool log_probe, RegResult* resul
         case RegLogSticky:
           return log_sticky_;
         case RegIrqStatus:
+          result->care &= ~capture_irq_unknown();
           return irq_status_ | (held > 0 ? 1u : 0u);
         case RegIrqEnable:
           return irq_enable_;
@@ -418,6 +426,8 @@ void Model::log_lane_event(unsigned lane, unsigned source, unsigned code, unsign
 // An event fills its lane in the next cycle, and the arbiter moves one
 // lane per cycle into the FIFO.
 void Model::log_advance() {
+  log_held_before_ = log_count();
+
   // arbiter
   if (log_count() < static_cast<size_t>(LogDepth)) {
     for (int step = 0; step < NumLogLanes; ++step) {

@@ -275,6 +275,7 @@ void Model::readout_finish(int input) {
 
   post_result(input, window.bit, window.tag, cycle_ + LResult - LDeliver, value, invalid,
               window.unknown, !window.charge, window.sum_i, window.sum_q);
+  capture_result(input, window, cycle_ + LResult - LDeliver, value, invalid, CaptureExact);
   shots_.push_back({input, window.bit, cycle_, cycle_ + LResult, value, invalid, false, false,
                     window.sum_i, window.sum_q, decision});
   window.active = false;
@@ -287,6 +288,7 @@ void Model::readout_end() {
     if (window.active && cycle_ >= window.open && cycle_ <= window.last) {
       if (state.oor) window.invalid = true;
       for (int lane = 0; lane < AdcLanes; ++lane) readout_sample(input, lane, state.adc[lane]);
+      capture_raw_cycle(input);
       if (cycle_ == window.last) readout_finish(input);
     }
     state.racc += 2 * state.nco_freq;
