@@ -98,17 +98,13 @@ Each figure below names the make target and test that measured it.
 
 ## Known issues
 
-* `top_ev_rdo_reject` and `top_ev_trig_glitch` fail. The model logs
-  simultaneous events through one lane per event kind, as the new log rule
-  requires, but the RTL still keeps one slot per source and loses the other
-  events without counting them in LOG_DROPS (eight rejected RDOs give one
-  record and no drop, four trigger glitches give one record and no drop).
 * The specification does not number the tags of the capture records, so the
   top-level tests only check that all records of one RDO carry the same tag.
   It also leaves open the SI and SQ fields of a charge-sensing record, whether
-  a rejected RDO or a readout reset writes a result record, and what happens
-  to records that arrive while the engine is stopped or draining. The model's
-  choices are listed in the testbench's README.
+  the invalid write of a rejected or cancelled RDO makes a result record,
+  whether a window ended by a cut or readout reset writes its partial raw
+  record, and what happens to records that arrive while the engine is stopped
+  or draining. The model's choices are listed in the testbench's README.
 * `make synth` has not been run on the full design with the conditioning
   chain, because each channel's chain alone is about 360,000 cells and the run
   would take several hours. The slack figures above carry no wire delay. The
@@ -119,12 +115,6 @@ Each figure below names the make target and test that measured it.
 * The IIR state has no fractional bits, so each section rounds its products to
   a whole output LSB. A long bias-tee correction therefore keeps a residual
   tilt (5.8 % in `condchain_scipy`).
-* When several triggers reject a glitch in the same cycle, only the lowest is
-  logged and LOG_DROPS does not count the others. Every trigger still counts
-  its own glitch.
-* When several measurement events fall in one cycle, only the first is logged
-  and LOG_DROPS does not count the others. The REJECTED and STALE counters
-  still count all of them.
 * When two valid results with the same value reach one bit in the same cycle
   and one of them is stale, the statistics add the sums of the lower input,
   which may be the stale one. The statistics test avoids this case.
