@@ -570,7 +570,6 @@ class Model {
   uint32_t log_drops_ = 0;
   unsigned log_sticky_ = 0;
   size_t pending_pops_ = 0;
-  size_t log_held_before_ = 0;  // records held before this cycle's arbiter move
 
   // conditioning chain and statistics
   CondChain chain_;

@@ -289,9 +289,6 @@ uint32_t Model::read_register(uint32_t address, bool log_probe, RegResult* resul
       const size_t held = log_count();
       switch (offset) {
         case RegLogStatus:
-          // The latency from an event to the FIFO is free, so a record that
-          // has just arrived may be missing.
-          if (log_held_before_ != held) result->choices.push_back(static_cast<uint32_t>(log_held_before_));
           return static_cast<uint32_t>(held);
         case RegLogTimeLo:
         case RegLogTimeHi:
@@ -426,8 +423,6 @@ void Model::log_lane_event(unsigned lane, unsigned source, unsigned code, unsign
 // An event fills its lane in the next cycle, and the arbiter moves one
 // lane per cycle into the FIFO.
 void Model::log_advance() {
-  log_held_before_ = log_count();
-
   // arbiter
   if (log_count() < static_cast<size_t>(LogDepth)) {
     for (int step = 0; step < NumLogLanes; ++step) {
