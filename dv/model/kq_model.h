@@ -13,9 +13,9 @@
 #include <vector>
 
 #include "kq_isa.h"
+#include "kq_model_capture.h"
 #include "kq_model_cond.h"
 #include "kq_model_stats.h"
-#include "kq_model_capture.h"
 
 namespace kq {
 
