@@ -155,6 +155,7 @@ void Model::reset_state() {
   chain_.reset(cycle_);
   stats_.reset();
   readout_reset_state();
+  capture_reset_state();
 }
 
 // =============================================================================
@@ -183,6 +184,7 @@ void Model::begin_cycle() {
   irq_status_ |= irq_status_set_;
   irq_status_set_ = 0;
   log_advance();
+  capture_begin();
 
   // drain completions
   for (Channel& state : channels_) {

@@ -171,6 +171,10 @@ void Model::rdo_start() {
       }
       post_result(static_cast<int>(entry.input), entry.bit, entry.tag, cycle_, false, true);
       results_in_flight_.back().quiet = true;
+      Window written;
+      written.bit = entry.bit;
+      written.tag = entry.tag;
+      capture_result(static_cast<int>(entry.input), written, cycle_, false, true, CaptureOptional);
       shots_.push_back({static_cast<int>(entry.input), entry.bit, cycle_, cycle_ + LDeliver, false,
                         true, rejected, !rejected, 0, 0, 0});
       continue;
@@ -273,6 +277,8 @@ void Model::readout_reset(int input) {
 void Model::end_window(int input, unsigned source, unsigned lane) {
   Window& window = inputs_[input].window;
   post_result(input, window.bit, window.tag, cycle_ + LResult - LDeliver, false, true);
+  capture_raw_cut(input);
+  capture_result(input, window, cycle_ + LResult - LDeliver, false, true, CaptureFlags);
   shots_.push_back({input, window.bit, cycle_, cycle_ + LResult, false, true, false, true,
                     window.sum_i, window.sum_q, 0});
   log_lane_event(lane, source, ErrRdoCut, window.bit);
