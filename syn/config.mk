@@ -15,8 +15,8 @@ export PLATFORM = asap7
 # Each channel stays one module, and so do its units and the units of the top
 # level, so that cells can be counted per unit. Slang names every instance of a
 # module after its path, so the kept modules are listed by their full names.
-KQ_CHANNEL_UNITS = prog_fetch decode issue nco env cond ch_regs
-KQ_TOP_UNITS     = host_regs reg_xbar mem_port errlog timebase trigger barrier env_mem meas
+KQ_CHANNEL_UNITS = prog_fetch decode issue nco env_mem env cond ch_regs
+KQ_TOP_UNITS     = host_regs reg_xbar mem_port errlog timebase trigger barrier env_host meas
 
 kq_channel_keep = kq_channel$$$(1) $(foreach u,$(KQ_CHANNEL_UNITS),kq_$(u)$$$(1).u_$(u))
 

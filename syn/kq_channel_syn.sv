@@ -33,11 +33,17 @@ module kq_channel_syn
     output logic [       LineWidth-1:0] prog_rsp_rdata,
 
     // envelope copy and descriptors
-    output logic                             env_rd_valid,
-    output logic      [EnvLineAddrWidth-1:0] env_rd_line,
-    input  logic      [     2*LineWidth-1:0] env_rd_data,
-    input  env_desc_t [       NumEnvIds-1:0] env_desc,
-    input  logic      [      EnvIdWidth-1:0] env_count,
+    input  logic                        env_valid,
+    input  logic                        env_write,
+    input  logic                        env_rmw,
+    input  logic [MemLineAddrWidth-1:0] env_line,
+    input  logic [       LineWidth-1:0] env_wdata,
+    output logic                        env_rsp_valid,
+    output logic                        env_rsp_error,
+    output logic                        env_rsp_reset,
+    output logic [       LineWidth-1:0] env_rsp_rdata,
+    input  logic                        env_locked,
+    input  logic [      EnvIdWidth-1:0] env_count,
 
     // run control
     input  logic      start_prime,
@@ -64,7 +70,7 @@ module kq_channel_syn
     output logic [ResultBitWidth-1:0] rdo_result_bit,
     output logic [  DiscSetWidth-1:0] rdo_disc_set,
     output logic [   WindowWidth-1:0] rdo_window,
-    output logic                      rdo_start,
+    output logic                      rdo_cut,
 
     // outcome register view
     input logic [NumResultBits-1:0] outcome_value,
@@ -86,7 +92,8 @@ module kq_channel_syn
 
   kq_reg_if regs ();
   kq_mem_if prog_mem ();
-  kq_env_if env ();
+  kq_mem_if env_mem ();
+  kq_env_share_if env_share ();
   kq_start_if start ();
   kq_trig_if trig ();
   kq_bar_if bar ();
@@ -118,11 +125,17 @@ module kq_channel_syn
   assign prog_rsp_reset        = prog_mem.rsp_reset;
   assign prog_rsp_rdata        = prog_mem.rsp_rdata;
 
-  assign env_rd_valid          = env.rd_valid;
-  assign env_rd_line           = env.rd_line;
-  assign env.rd_data           = env_rd_data;
-  assign env.desc              = env_desc;
-  assign env.count             = env_count;
+  assign env_mem.valid         = env_valid;
+  assign env_mem.write         = env_write;
+  assign env_mem.rmw           = env_rmw;
+  assign env_mem.line          = env_line;
+  assign env_mem.wdata         = env_wdata;
+  assign env_rsp_valid         = env_mem.rsp_valid;
+  assign env_rsp_error         = env_mem.rsp_error;
+  assign env_rsp_reset         = env_mem.rsp_reset;
+  assign env_rsp_rdata         = env_mem.rsp_rdata;
+  assign env_share.locked      = env_locked;
+  assign env_share.count       = env_count;
 
   assign start.prime           = start_prime;
   assign start.go              = start_go;
@@ -145,7 +158,7 @@ module kq_channel_syn
   assign rdo_result_bit        = rdo.result_bit;
   assign rdo_disc_set          = rdo.disc_set;
   assign rdo_window            = rdo.window;
-  assign rdo_start             = rdo.start;
+  assign rdo_cut               = rdo.cut;
 
   assign outcome.value         = outcome_value;
   assign outcome.valid         = outcome_valid;
@@ -165,20 +178,20 @@ module kq_channel_syn
   kq_channel #(
       .ChannelIndex(ChannelIndex)
   ) u_channel (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .regs    (regs),
-      .prog_mem(prog_mem),
-      .env_rd  (env),
-      .env_desc(env),
-      .start   (start),
-      .trig    (trig),
-      .bar     (bar),
-      .rdo     (rdo),
-      .outcome (outcome),
-      .err     (err),
-      .dac_i_o (dac_i_o),
-      .dac_q_o (dac_q_o)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .regs     (regs),
+      .prog_mem (prog_mem),
+      .env_mem  (env_mem),
+      .env_share(env_share),
+      .start    (start),
+      .trig     (trig),
+      .bar      (bar),
+      .rdo      (rdo),
+      .outcome  (outcome),
+      .err      (err),
+      .dac_i_o  (dac_i_o),
+      .dac_q_o  (dac_q_o)
   );
 
 endmodule
