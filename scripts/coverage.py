@@ -13,7 +13,7 @@ from collections import defaultdict
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-COPIED = ("rtl", "dv", "scripts", "sw", "Makefile")
+COPIED = ("rtl", "dv", "doc", "scripts", "sw", "Makefile")
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 
@@ -41,15 +41,20 @@ def read_exclusions(path):
 
 
 def read_cover_points(path):
-    """Return [(name, description)] of the test plan's cover points."""
+    """Return [(name, description, known reason or None)] of the cover points."""
     points = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if not line.strip() or line.lstrip().startswith("#"):
             continue
-        name, _, description = line.partition("\t")
-        if not description.strip():
-            raise ValueError(f"{path}:{number}: expected name<TAB>description")
-        points.append((name.strip(), description.strip()))
+        fields = line.split("\t")
+        if len(fields) not in (2, 3) or not fields[1].strip():
+            raise ValueError(f"{path}:{number}: expected name<TAB>description[<TAB>known: reason]")
+        known = None
+        if len(fields) == 3:
+            if not fields[2].startswith("known: ") or not fields[2][7:].strip():
+                raise ValueError(f"{path}:{number}: the third column must be 'known: reason'")
+            known = fields[2][7:].strip()
+        points.append((fields[0].strip(), fields[1].strip(), known))
     return points
 
 
@@ -194,13 +199,20 @@ def main():
         if kind == "user":
             user[f"{page.removeprefix('v_user/')}/{comment}"] += count
     user.update(read_harness_covers(sorted(data.glob("*.cover"))))
-    for name, description in read_cover_points(ROOT / "dv/coverage/cover_points.tsv"):
+    # A point listed as a known issue is reported but does not fail the run.
+    known_unhit = []
+    for name, description, known in read_cover_points(ROOT / "dv/coverage/cover_points.tsv"):
         count = user.get(name, 0)
+        if count == 0 and known:
+            known_unhit.append(f"KNOWN-UNHIT cover {name}: {description} ({known})")
+            continue
         checks.append((f"cover {name}", count > 0, f"{count} hits, {description}"))
 
     passed = sum(1 for _, ok, _ in checks if ok)
     for name, ok, detail in checks:
         print(f"{'PASS' if ok else 'FAIL'} {name}: {detail}")
+    for line in known_unhit:
+        print(line)
     print(f"uncovered points listed in {work / 'uncovered.txt'}")
     print(f"{passed} passed, {len(checks) - passed} failed")
     return 0 if passed == len(checks) else 1

@@ -482,6 +482,7 @@ bool Model::capture_write(uint32_t address, uint32_t data, RegResult* result) {
       return true;
     case RegCapCmd:
       if (data & 1) {
+        if (!state.bursts.empty()) cover("capture_reset_in_flight");
         state.draining = true;
         state.reset_cycle = cycle_;
         state.held_records = 0;
