@@ -11,6 +11,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
@@ -284,6 +285,12 @@ def run_baseline(test):
 
 
 def run_row(row):
+    started = time.monotonic()
+    verdict = mutate_and_test(row)
+    return verdict, time.monotonic() - started
+
+
+def mutate_and_test(row):
     copy = WORK / row["id"]
     make_copy(copy)
     target = copy / row["file"]
@@ -298,11 +305,13 @@ def run_row(row):
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("\n".join(lines))
 
+    # A wall-clock time-out says nothing about the fault, so it is no kill. The
+    # bench's own cycle watchdog ends with a failure and does count.
     result = run_test(copy, row["test"], WORK / f"{row['id']}.log")
-    if result in ("fail", "timeout"):
+    if result == "fail":
         shutil.rmtree(copy, ignore_errors=True)
-        return "KILLED" if result == "fail" else "KILLED-TIMEOUT"
-    return "SURVIVED" if result == "pass" else "NOBUILD"
+        return "KILLED"
+    return {"pass": "SURVIVED", "timeout": "TIMEOUT"}.get(result, "NOBUILD")
 
 
 def run(args):
@@ -323,6 +332,8 @@ def run(args):
         status = (row["status"] or "").strip()
         if status.startswith("waived:"):
             print(f"WAIVED {row['id']} ({status[len('waived:'):].strip()})")
+        elif status.startswith("left:"):
+            print(f"LEFT {row['id']} ({status[len('left:'):].strip()})")
         elif status != "active" or not row["line"].isdigit() or not copied_path(row["file"]):
             print(f"BADROW {row['id']}")
             failed += 1
@@ -352,9 +363,9 @@ def run(args):
                 jobs[pool.submit(run_row, row)] = row
         for job in as_completed(jobs):
             row = jobs[job]
-            verdict = job.result()
-            print(f"{verdict} {row['id']} ({row['unit']}, {row['kind']}, {row['test']})",
-                  flush=True)
+            verdict, seconds = job.result()
+            print(f"{verdict} {row['id']} ({row['unit']}, {row['kind']}, {row['test']}, "
+                  f"{seconds:.0f} s)", flush=True)
             if verdict.startswith("KILLED"):
                 passed += 1
             else:
