@@ -186,7 +186,7 @@ module kq_fetch_tb;
     if (field_bad) r.halt_code = ERR_ILLEGAL_FIELD;
     else if (zero) r.halt_code = ERR_ZERO_DURATION;
     else if (env_bad) r.halt_code = ERR_ENV_RANGE;
-    else if (op == 9 && w[43:28] < 6) r.halt_code = ERR_SHORT_END;
+    else if (op == 9 && int'(w[43:28]) < LSwap) r.halt_code = ERR_SHORT_END;
     if (r.halt_code != ERR_NONE) begin
       r.halt = 1'b1;
       return r;
