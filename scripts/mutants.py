@@ -57,6 +57,8 @@ SKIP_START = re.compile(
     r"localparam|typedef|automatic|module|package|import|function|task|interface|"
     r"modport|struct|enum|union|for|bind|default|`)\b"
 )
+GENERATE_BLOCK = re.compile(r"\bbegin\s*:\s*\w+\s*$")
+ELABORATION_TASK = re.compile(r"^\s*\$(error|fatal|warning|info)\b")
 SKIP_END = re.compile(r"^end\w*\b(?!\s+else\b)")
 SKIP_ANYWHERE = re.compile(
     r"\b(assert|assume|cover|property|sequence|disable iff)\b|\$(error|fatal|warning|info|display)|\""
@@ -137,9 +139,28 @@ def masked_lines(path):
         yield number, raw, "".join(code)
 
 
+def elaboration_checks(lines):
+    """Numbers of the lines that form the condition of an elaboration check."""
+    checked = set()
+    for index, (_, _, code) in enumerate(lines[:-1]):
+        if not GENERATE_BLOCK.search(code) or not ELABORATION_TASK.search(lines[index + 1][2]):
+            continue
+        for back in range(index, max(-1, index - 10), -1):
+            checked.add(lines[back][0])
+            if re.match(r"\s*(end\s+)?(else\s+)?if\b", lines[back][2]):
+                break
+    return checked
+
+
 def candidate_lines(path, kind=None):
     """Yield (number, raw, code) of the lines that may be mutated."""
-    for number, raw, code in masked_lines(path):
+    lines = list(masked_lines(path))
+    # A fault in the condition of a parameter check only trips the check and
+    # stops elaboration, so such lines would only add rows that never build.
+    checked = elaboration_checks(lines)
+    for number, raw, code in lines:
+        if number in checked:
+            continue
         stripped = code.strip()
         if not stripped or SKIP_ANYWHERE.search(stripped):
             continue
