@@ -5,6 +5,7 @@
 #include "kq_model.h"
 
 #include <algorithm>
+#include <cctype>
 #include <cstdio>
 
 #include "kq_dsp.h"
@@ -60,6 +61,38 @@ std::string Model::describe(int channel) const {
            state.amp, state.frame, state.on ? 1 : 0, state.mode, state.skew, state.bank,
            state.armed ? 1 : 0);
   return text;
+}
+
+// =============================================================================
+// Cover counters
+// =============================================================================
+
+namespace {
+
+std::string lower(const char* text) {
+  std::string result;
+  for (; *text != '\0'; ++text) {
+    result += static_cast<char>(std::tolower(static_cast<unsigned char>(*text)));
+  }
+  return result;
+}
+
+bool conditional_pulse(uint64_t word) {
+  const unsigned opcode = static_cast<unsigned>(field(word, 63, 60));
+  const unsigned cond = static_cast<unsigned>(field(word, 56, 55));
+  return opcode >= OpSta && opcode <= OpStap && (cond == 1 || cond == 2);
+}
+
+}  // namespace
+
+void Model::cover_issue(uint64_t word, const char* mode) {
+  std::string name = "op_" + lower(opcode_name(static_cast<unsigned>(field(word, 63, 60))));
+  if (*mode != '\0') name += std::string("_") + mode;
+  cover(name);
+}
+
+void Model::cover_code(const char* prefix, unsigned code) {
+  cover(prefix + lower(error_name(code)));
 }
 
 // =============================================================================
@@ -175,14 +208,19 @@ void Model::begin_cycle() {
   // run control, with conditionals decided once the RDOs of the cycle have
   // set their pending flags and the results of the cycle are delivered
   for (int channel = 0; channel < NumChannels; ++channel) channel_issue(channel);
-  readout_issue();
+  rdo_arbitrate();
+  rdo_start();
+  readout_early_ends();
   readout_clear();
+  results_written();
   deliver_results();
   for (int channel = 0; channel < NumChannels; ++channel) decide(channel);
   apply_rules();
   for (int channel = 0; channel < NumChannels; ++channel) resolve_sync(channel);
   resolve_barriers();
   resolve_stops();
+  barrier_halts();
+  rdo_announce();
 
   // datapath
   for (int channel = 0; channel < NumChannels; ++channel) compute_samples(channel);
@@ -231,6 +269,7 @@ void Model::end_cycle(bool rst_n, unsigned trig) {
       }
     } else if (state.count > 0) {
       // A glitch is logged in the cycle the level returns.
+      if (state.count + 1 == width) cover("trigger_glitch_one_short");
       ++glitch_add_[trigger];
       log_event(SrcTrigger, ErrTriggerGlitch, static_cast<unsigned>(trigger));
       state.count = 0;
@@ -243,7 +282,13 @@ void Model::end_cycle(bool rst_n, unsigned trig) {
 
   // frames advance in every cycle
   for (Channel& state : channels_) {
-    for (Frame& frame : state.frames) frame.acc += 4 * frame.inc;
+    for (int index = 0; index < NumFrames; ++index) {
+      Frame& frame = state.frames[index];
+      if (uint64_t{frame.acc} + 4 * uint64_t{frame.inc} > 0xffffffffu) {
+        state.frame_wrapped[index] = true;
+      }
+      frame.acc += 4 * frame.inc;
+    }
   }
 
   ++cycle_;
@@ -262,6 +307,7 @@ void Model::finish(int channel, unsigned final_state) {
   state.final_state = final_state;
   state.drain_end = cycle_ + LDrain;
   state.wait = WaitNone;
+  state.bar_halting = false;
 }
 
 void Model::halt(int channel, unsigned code, unsigned address, unsigned detail) {
@@ -274,6 +320,8 @@ void Model::halt(int channel, unsigned code, unsigned address, unsigned detail) 
   state.pc_reg = address & (ProgDepth - 1);
   state.ended_bad = true;
   log_event(static_cast<unsigned>(channel), code, detail);
+  rdo_cut(channel);
+  cover_code("halt_", code);
 }
 
 bool Model::start_command(uint32_t command) {
@@ -304,9 +352,20 @@ bool Model::start_command(uint32_t command) {
     delay = difference;
   }
 
+  // A window counts as scheduled from its RDO's start cycle, which may be
+  // this cycle, before the RDO has started in the model.
   const unsigned ro_clear = (command >> 12) & 3;
   for (int input = 0; input < NumInputs; ++input) {
-    if (((ro_clear >> input) & 1) && inputs_[input].window.active) {
+    bool scheduled = inputs_[input].window.active;
+    for (const RdoEntry& entry : rdo_entries_) {
+      const bool opens = entry.cancel == CancelNone ||
+                         (entry.cancel == CancelCut && entry.start < entry.cut_cycle + 2);
+      if (static_cast<int>(entry.input) == input && entry.start == cycle_ && entry.owner &&
+          entry.code == ErrNone && opens) {
+        scheduled = true;
+      }
+    }
+    if (((ro_clear >> input) & 1) && scheduled) {
       log_event(SrcTimebase, ErrStartRoClear, mask);
       return false;
     }
@@ -361,21 +420,15 @@ void Model::channel_issue(int channel) {
   execute(channel, prog_[channel][state.bank][state.pc]);
 }
 
-void Model::execute(int channel, uint64_t word) {
-  Channel& state = channels_[channel];
+// Checks of an instruction, in the order of the specification. The first
+// failing check gives the code.
+unsigned Model::legality(int channel, uint64_t word, bool report) {
   const unsigned opcode = static_cast<unsigned>(field(word, 63, 60));
   const unsigned cond = static_cast<unsigned>(field(word, 56, 55));
   const unsigned bit = static_cast<unsigned>(field(word, 54, 50));
   const unsigned env = static_cast<unsigned>(field(word, 49, 44));
   const bool pulse = opcode >= OpSta && opcode <= OpStap;
-  const unsigned address = state.pc;
-  if (trace_) {
-    notes_.push_back("ch" + std::to_string(channel) + " time " + std::to_string(time_) +
-                     " bank " + std::to_string(state.bank) + " pc " + std::to_string(address) +
-                     ": " + disassemble(word));
-  }
 
-  // legality, in the order of the checks
   unsigned code = ErrNone;
   if (opcode < OpSta || opcode > OpEnd) code = ErrIllegalOpcode;
 
@@ -424,7 +477,7 @@ void Model::execute(int channel, uint64_t word) {
 
   if (code == ErrNone && (pulse || opcode == OpRdo) && env != 0) {
     const Descriptor entry = descriptor(env);
-    if (env <= env_count_ && (known_[MemDescBase / 8 + env] & 0x1f) != 0x1f) {
+    if (report && env <= env_count_ && (known_[MemDescBase / 8 + env] & 0x1f) != 0x1f) {
       errors_.push_back("channel " + std::to_string(channel) + " checks descriptor " +
                         std::to_string(env) + ", which holds no known value");
     }
@@ -438,6 +491,22 @@ void Model::execute(int channel, uint64_t word) {
     code = ErrShortEnd;
   }
 
+  return code;
+}
+
+void Model::execute(int channel, uint64_t word) {
+  Channel& state = channels_[channel];
+  const unsigned opcode = static_cast<unsigned>(field(word, 63, 60));
+  const unsigned cond = static_cast<unsigned>(field(word, 56, 55));
+  const bool pulse = opcode >= OpSta && opcode <= OpStap;
+  const unsigned address = state.pc;
+  if (trace_) {
+    notes_.push_back("ch" + std::to_string(channel) + " time " + std::to_string(time_) +
+                     " bank " + std::to_string(state.bank) + " pc " + std::to_string(address) +
+                     ": " + disassemble(word));
+  }
+
+  const unsigned code = legality(channel, word, true);
   if (code != ErrNone) {
     halt(channel, code, address, address);
     return;
@@ -456,6 +525,8 @@ void Model::execute(int channel, uint64_t word) {
       const uint64_t duration = opcode == OpRdo ? field(word, 31, 0) : field(word, 43, 28);
       state.next_start = now + duration;
       ++state.pc;
+      if (pulse && cond == 0) cover_issue(word, "always");
+      if (opcode == OpRdo) cover_issue(word, "");
       if (pulse && cond != 0) {
         state.deferred = true;
         state.deferred_word = word;
@@ -463,24 +534,28 @@ void Model::execute(int channel, uint64_t word) {
         return;
       }
       if (opcode == OpRdo) {
-        RdoRequest& request = rdo_requests_[channel];
-        request.valid = true;
-        request.input = static_cast<unsigned>(field(word, 43, 43));
-        request.bit = bit;
-        request.set = static_cast<unsigned>(field(word, 42, 41));
-        request.window = duration;
+        bool announced = false;
+        for (const RdoEntry& entry : rdo_entries_) {
+          announced |= entry.channel == channel && entry.start == now;
+        }
+        if (!announced) {
+          errors_.push_back("channel " + std::to_string(channel) + " starts an RDO at instruction " +
+                            std::to_string(address) + " that the model did not announce");
+        }
       }
       execute_pulse(channel, word);
       return;
     }
 
     case OpWait:
+      cover_issue(word, "");
       state.next_start = now + field(word, 43, 0);
       ++state.pc;
       return;
 
     case OpSync:
     case OpBar: {
+      cover_issue(word, "");
       const uint64_t timeout = field(word, 31, 0);
       state.wait = opcode == OpSync ? WaitSync : WaitBar;
       state.wait_start = now;
@@ -493,6 +568,7 @@ void Model::execute(int channel, uint64_t word) {
     }
 
     case OpEnd:
+      cover_issue(word, state.armed ? "swap" : "done");
       if (!state.armed) {
         finish(channel, ChDone);
         return;
@@ -507,6 +583,7 @@ void Model::execute(int channel, uint64_t word) {
       state.arm_waits.clear();
       state.next_start = now + field(word, 43, 28);
       state.pc = 0;
+      if (conditional_pulse(prog_[channel][state.bank][0])) cover("swap_cond_waiting");
       return;
 
     default:
@@ -523,6 +600,13 @@ void Model::execute_pulse(int channel, uint64_t word) {
 
   const unsigned frame = static_cast<unsigned>(field(word, 58, 57));
   Frame& target = state.frames[frame];
+
+  // mid-pulse frequency change on a wrapping frame
+  if (opcode == OpStf && state.on && frame == state.frame && state.frame_wrapped[frame]) {
+    cover("freq_change_on_wrap");
+  }
+  for (bool& wrapped : state.frame_wrapped) wrapped = false;
+
   state.frame = frame;
   if (opcode == OpSta) state.amp = static_cast<int32_t>(sign_extend(field(word, 15, 0), 16));
   if (opcode == OpStf) target.inc = static_cast<uint32_t>(field(word, 27, 0) << 4);
@@ -540,6 +624,9 @@ void Model::execute_pulse(int channel, uint64_t word) {
     return;
   }
   state.on = true;
+  if (!chain_.identity(channel)) {
+    cover(state.mode == 0 ? "rf_pulse_conditioned" : "dc_pulse_conditioned");
+  }
   state.env_flat = env == 0;
   if (env != 0) state.env = descriptor(env);
   if (env != 0 && !envelope_known(state.env)) {
@@ -563,19 +650,21 @@ void Model::resolve_sync(int channel) {
 }
 
 void Model::resolve_barriers() {
+  // A channel whose halt is decided no longer counts as an arrival.
   auto waiting = [&](int channel, unsigned mask) {
     const Channel& state = channels_[channel];
     return state.state == ChRunning && state.wait == WaitBar && state.bar_mask == mask &&
-           !state.stopping;
+           !state.stopping && !state.bar_halting;
   };
 
-  // A member counts as halted or stopped from the cycle its run ended that
-  // way until its next START, judged at the end of the previous cycle.
-  bool bad_before[NumChannels];
+  // decided halts taking effect
   for (int channel = 0; channel < NumChannels; ++channel) {
-    const Channel& state = channels_[channel];
-    bad_before[channel] = state.ended_bad && !(state.state == ChDraining &&
-                                               state.drain_end == cycle_ + LDrain);
+    Channel& state = channels_[channel];
+    if (!state.bar_halting || cycle_ != state.bar_halt_cycle) continue;
+    state.bar_halting = false;
+    if (state.state == ChRunning && state.wait == WaitBar) {
+      halt(channel, state.bar_halt_code, state.wait_addr, state.wait_addr);
+    }
   }
 
   bool complete[NumChannels] = {};
@@ -588,29 +677,35 @@ void Model::resolve_barriers() {
     }
     complete[channel] = all;
   }
+  for (int channel = 0; channel < NumChannels; ++channel) {
+    if (!complete[channel]) continue;
+    Channel& state = channels_[channel];
+    state.wait = WaitNone;
+    state.next_start = cycle_ + LBar;
+  }
+}
 
-  // Completion wins over a timeout in the same cycle.
+// Runs after the stops of the cycle, because a member counts as halted or
+// stopped from the cycle it ends in. Completion in the timeout cycle has
+// already released its members.
+void Model::barrier_halts() {
   for (int channel = 0; channel < NumChannels; ++channel) {
     Channel& state = channels_[channel];
-    if (complete[channel]) {
-      state.wait = WaitNone;
-      state.next_start = cycle_ + LBar;
-      continue;
-    }
-    if (state.state != ChRunning || state.wait != WaitBar) continue;
-    if (cycle_ == state.wait_deadline) {
-      halt(channel, ErrBarTimeout, state.wait_addr, state.wait_addr);
-      continue;
-    }
+    if (state.state != ChRunning || state.wait != WaitBar || state.bar_halting) continue;
     bool member_bad = false;
     for (int member = 0; member < NumChannels; ++member) {
-      if (member != channel && ((state.bar_mask >> member) & 1) && bad_before[member]) {
+      if (member != channel && ((state.bar_mask >> member) & 1) && channels_[member].ended_bad) {
         member_bad = true;
       }
     }
-    if (member_bad && cycle_ > state.wait_start) {
-      halt(channel, ErrBarMemberHalted, state.wait_addr, state.wait_addr);
+    if (member_bad) {
+      state.bar_halting = true;
+      state.bar_halt_code = ErrBarMemberHalted;
+    } else if (cycle_ == state.wait_deadline) {
+      state.bar_halting = true;
+      state.bar_halt_code = ErrBarTimeout;
     }
+    state.bar_halt_cycle = cycle_ + BarHaltDelay;
   }
 }
 
@@ -622,8 +717,11 @@ void Model::resolve_stops() {
     const bool halted_now = state.state == ChDraining && state.final_state == ChHalted &&
                             state.drain_end == cycle_ + LDrain;
     if (halted_now) continue;
+    if (state.state == ChPrimed) cover("stop_primed");
+    if (state.state == ChRunning) cover("stop_running");
     if (state.state == ChPrimed || state.state == ChRunning) {
       finish(channel, ChStopped);
+      rdo_cut(channel);
     } else if (state.state == ChDraining) {
       // A stop during the drain keeps the drain and reports STOPPED unless
       // the run halted.

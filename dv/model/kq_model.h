@@ -12,6 +12,7 @@
 #include <string>
 #include <vector>
 
+#include "kq_cover.h"
 #include "kq_isa.h"
 #include "kq_model_cond.h"
 #include "kq_model_stats.h"
@@ -39,6 +40,7 @@ struct LogRecord {
   unsigned code = 0;
   unsigned alt_code = 0;  // a second code that is also correct, 0 for none
   unsigned detail = 0;
+  unsigned lane = 0;
 };
 
 // One result as handed to the outcome register
@@ -50,6 +52,7 @@ struct ShotRecord {
   bool value;
   bool invalid;
   bool rejected;
+  bool cut;  // cancelled by a halt, stop or readout reset
   int64_t sum_i;
   int64_t sum_q;
   int64_t decision;  // rounded discriminator value, or the filtered peak for charge sensing
@@ -84,6 +87,7 @@ struct FeedbackCounts {
   uint64_t rule_steps = 0;
   uint64_t stale = 0;
   uint64_t rejected = 0;
+  uint64_t cut = 0;
 };
 
 // =============================================================================
@@ -135,10 +139,13 @@ class Model {
   std::vector<PulseRecord> take_pulses();
   std::vector<ShotRecord> take_shots();
   const FeedbackCounts& feedback_counts() const { return counts_; }
+  bool rdo_in_flight(int channel) const;
+  bool window_active(int input) const { return inputs_[input].window.active; }
   uint64_t time_of_cycle(uint64_t cycle) const { return time_at(cycle); }
   std::vector<std::string> take_errors();
   std::vector<std::string> take_notes();
   void set_trace(bool trace) { trace_ = trace; }
+  void set_covering(bool covering) { covering_ = covering; }
   size_t log_count() const { return log_fifo_.size() - pending_pops_; }
   uint64_t cycle_at_time(uint64_t time) const;
   std::string describe(int channel) const;
@@ -199,6 +206,11 @@ class Model {
     unsigned sync_trigger = 0;
     unsigned bar_mask = 0;
 
+    // barrier halt decided, taking effect BarHaltDelay cycles later
+    bool bar_halting = false;
+    uint64_t bar_halt_cycle = 0;
+    unsigned bar_halt_code = 0;
+
     // run context
     int32_t amp = 0;
     unsigned frame = 0;
@@ -222,6 +234,9 @@ class Model {
     // sample history, indexed by 4 * cycle + lane
     std::vector<Sample> history;
     uint64_t history_from = 0;
+
+    // frames whose accumulator wrapped since the last pulse started
+    bool frame_wrapped[NumFrames] = {};
   };
 
   // readout input and its window
@@ -252,6 +267,8 @@ class Model {
     bool blip = false;
     int64_t peak = 0;
     bool unknown = false;  // read a weight that holds no known value
+    int channel = -1;
+    uint64_t end_at = ~uint64_t{0};  // cycle a cut ends the window early
   };
 
   struct Input {
@@ -275,6 +292,7 @@ class Model {
     bool pending = false;
     bool unknown = false;  // value and invalid flag come from unknown weights
     uint64_t tag = 0;
+    uint64_t deliver_cycle = 0;
   };
 
   struct Result {
@@ -288,6 +306,38 @@ class Model {
     bool sums_known;
     int64_t sum_i;
     int64_t sum_q;
+    int input;
+    bool stale;
+    bool quiet;  // a rejection's write, dropped without a log when overtaken
+  };
+
+  // RDO from its announcement to its start cycle
+  enum Cancel { CancelNone, CancelCut, CancelReset };
+
+  struct RdoEntry {
+    int channel = 0;
+    uint64_t announce = 0;
+    uint64_t start = 0;
+    unsigned input = 0;
+    unsigned bit = 0;
+    unsigned set = 0;
+    uint64_t window = 0;
+    bool arbitrated = false;
+    bool owner = false;
+    unsigned code = ErrNone;  // rejection
+    uint64_t tag = 0;
+    Cancel cancel = CancelNone;
+    uint64_t cut_cycle = 0;
+    uint64_t end_at = ~uint64_t{0};
+  };
+
+  // Cycles in which an accepted RDO keeps its input busy, for arbitrations
+  // before free_from
+  struct BusySpan {
+    uint64_t from;
+    uint64_t to;
+    uint64_t free_from;
+    uint64_t tag;
   };
 
   struct Trigger {
@@ -362,6 +412,7 @@ class Model {
   void execute(int channel, uint64_t word);
   void resolve_sync(int channel);
   void resolve_barriers();
+  void barrier_halts();
   void resolve_stops();
   void compute_samples(int channel);
   void execute_pulse(int channel, uint64_t word);
@@ -369,8 +420,19 @@ class Model {
   // readout and measurement
   void readout_reset_state();
   void readout_clear();
-  void readout_issue();
   void readout_end();
+
+  // RDO announcement, arbitration and cancellation
+  unsigned legality(int channel, uint64_t word, bool report);
+  bool word_ahead(int channel, uint64_t start, uint64_t* word);
+  void rdo_announce();
+  void rdo_arbitrate();
+  void rdo_start();
+  void rdo_cut(int channel);
+  void readout_reset(int input);
+  void readout_early_ends();
+  void results_written();
+  void end_window(int input, unsigned source, unsigned lane);
   void readout_sample(int input, int lane, int16_t sample);
   void readout_finish(int input);
   void deliver_results();
@@ -380,9 +442,9 @@ class Model {
   uint32_t readout_read(uint32_t address, RegResult* result);
   void readout_views(uint32_t views[4], uint32_t status[NumInputs]) const;
   bool readout_mapped(uint32_t address) const;
-  void post_result(unsigned bit, uint64_t tag, uint64_t write_cycle, bool value, bool invalid,
-                   bool unknown = false, bool sums_known = false, int64_t sum_i = 0,
-                   int64_t sum_q = 0);
+  void post_result(int input, unsigned bit, uint64_t tag, uint64_t write_cycle, bool value,
+                   bool invalid, bool unknown = false, bool sums_known = false,
+                   int64_t sum_i = 0, int64_t sum_q = 0);
   uint32_t unknown_bits() const;
   void compute_outputs();
   void condition(int channel);
@@ -398,7 +460,13 @@ class Model {
   void log_event(unsigned source, unsigned code, unsigned detail) {
     log_event(source, code, detail, time_, time_);
   }
+  void log_lane_event(unsigned lane, unsigned source, unsigned code, unsigned detail);
   uint64_t time_at(uint64_t cycle) const { return (time_ + cycle - cycle_) & TimeMask; }
+  void cover(const std::string& name) {
+    if (covering_) kq::cover(name);
+  }
+  void cover_issue(uint64_t word, const char* mode);
+  void cover_code(const char* prefix, unsigned code);
 
   // memory
   enum Region { RegionNone, RegionProg, RegionEnv, RegionDesc, RegionWeight };
@@ -455,14 +523,8 @@ class Model {
   uint32_t rule_steps_[NumChannels][NumFrames] = {};
   std::vector<std::pair<uint64_t, unsigned>> ro_clears_;  // cycle and input mask
 
-  struct RdoRequest {
-    bool valid = false;
-    unsigned input = 0;
-    unsigned bit = 0;
-    unsigned set = 0;
-    uint64_t window = 0;
-  };
-  std::array<RdoRequest, NumChannels> rdo_requests_{};
+  std::vector<RdoEntry> rdo_entries_;
+  std::array<std::vector<BusySpan>, NumInputs> busy_spans_;
   // Bytes of each memory word that hold a value the model knows. Memories
   // are not reset, so every word starts unknown.
   std::vector<uint8_t> known_;
@@ -480,8 +542,8 @@ class Model {
   std::deque<std::pair<uint64_t, unsigned>> lock_history_;
 
   // error log
-  std::array<LogRecord, NumErrSources> log_slot_{};
-  std::array<bool, NumErrSources> log_slot_full_{};
+  std::array<LogRecord, NumLogLanes> log_slot_{};
+  std::array<bool, NumLogLanes> log_slot_full_{};
   std::deque<LogRecord> log_fifo_;
   std::vector<LogRecord> log_events_;
   unsigned log_pointer_ = 0;
@@ -512,6 +574,7 @@ class Model {
   std::vector<std::string> errors_;
   std::vector<std::string> notes_;
   bool trace_ = false;
+  bool covering_ = true;
 };
 
 }  // namespace kq
