@@ -42,8 +42,10 @@ ci:
 	@mkdir -p $(BUILD)/logs; \
 	passed=0; failed=0; \
 	for step in lint elab test coverage formal mutants; do \
+	  started=$$(date +%s); \
 	  $(MAKE) --no-print-directory $$step 2>&1 | tee $(BUILD)/logs/ci_$$step.out; \
 	  status=$${PIPESTATUS[0]}; \
+	  echo "time of $$step: $$(( $$(date +%s) - started )) s"; \
 	  counts=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/logs/ci_$$step.out | tail -n 1); \
 	  if [ $$step = lint ] || [ $$step = elab ]; then \
 	    if [ $$status -eq 0 ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
