@@ -161,6 +161,7 @@ void Model::begin_cycle() {
   }
 
   // register writes taking effect
+  default_before_ = default_bits_;
   std::vector<PendingWrite> due;
   for (auto write = pending_writes_.begin(); write != pending_writes_.end();) {
     if (write->effect_cycle == cycle_) {

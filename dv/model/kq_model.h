@@ -503,6 +503,7 @@ class Model {
   uint32_t view_before_[4] = {};
   uint32_t ro_status_before_[NumInputs] = {};
   uint32_t default_bits_ = 0;
+  uint32_t default_before_ = 0;  // default register of the previous cycle, for decisions
   uint32_t stale_count_ = 0;
   uint32_t rejected_count_ = 0;
   uint64_t next_tag_ = 1;

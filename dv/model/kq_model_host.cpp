@@ -879,6 +879,7 @@ void Model::log_refusal(uint32_t address, uint64_t from) {
     if (reset != 0) record.code = ErrSoftReset;
     if (reset == -1) record.alt_code = ErrMemLocked;
   }
+  record.lane = SrcHostMem + NumTriggers - 1;
   log_events_.push_back(record);
 }
 

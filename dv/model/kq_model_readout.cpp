@@ -37,6 +37,7 @@ void Model::readout_reset_state() {
   for (OutcomeBit& bit : bits_) bit = OutcomeBit();
   for (uint32_t& view : view_before_) view = 0;
   default_bits_ = 0;
+  default_before_ = 0;
   stale_count_ = 0;
   rejected_count_ = 0;
   results_in_flight_.clear();
@@ -169,7 +170,7 @@ void Model::decide(int channel) {
                       std::to_string(bit) + ", whose result used weights that hold no known value");
   }
   const bool usable = view.valid && !view.pending && !view.invalid;
-  bool value = (default_bits_ >> bit) & 1;
+  bool value = (default_before_ >> bit) & 1;
   if (usable) {
     ++counts_.decisions_on_result;
     value = view.value;
