@@ -424,6 +424,7 @@ void Model::log_advance() {
       const unsigned lane = (log_pointer_ + step) % NumLogLanes;
       if (log_slot_full_[lane]) {
         log_fifo_.push_back(log_slot_[lane]);
+        cover_code("log_", log_slot_[lane].code);
         log_slot_full_[lane] = false;
         log_pointer_ = (lane + 1) % NumLogLanes;
         break;

@@ -252,6 +252,7 @@ void Model::rdo_cut(int channel) {
 void Model::readout_reset(int input) {
   Input& state = inputs_[input];
   if (state.window.active) {
+    cover(cycle_ < state.window.open ? "ro_reset_window_scheduled" : "ro_reset_window_open");
     end_window(input, SrcRo0 + static_cast<unsigned>(input),
                LaneReadout + static_cast<unsigned>(input));
   }
