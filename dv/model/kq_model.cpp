@@ -228,6 +228,14 @@ void Model::begin_cycle() {
   compute_outputs();
   record_locks();
 
+  StartView view{cycle_, 0, 0};
+  for (int channel = 0; channel < NumChannels; ++channel) view.busy |= busy(channel) ? 1u << channel : 0;
+  for (int input = 0; input < NumInputs; ++input) {
+    view.windows |= inputs_[input].window.active ? 1u << input : 0;
+  }
+  start_views_.push_back(view);
+  if (start_views_.size() > 4) start_views_.pop_front();
+
   // register reads sampled in this cycle
   for (auto read = pending_reads_.begin(); read != pending_reads_.end();) {
     if (read->sample_cycle == cycle_) {
@@ -331,12 +339,16 @@ bool Model::start_command(uint32_t command) {
   const bool clear = (command >> 9) & 1;
   const uint64_t accept_cycle = cycle_ - LReg;
 
-  // A busy channel is reported ahead of a time that is too near.
-  bool any_busy = false;
-  for (int channel = 0; channel < NumChannels; ++channel) {
-    if (((mask >> channel) & 1) && busy(channel)) any_busy = true;
+  // Busy channels and windows are judged in C + 1. A busy channel is
+  // reported ahead of a time that is too near.
+  StartView view{cycle_, 0, 0};
+  for (const StartView& earlier : start_views_) {
+    if (earlier.cycle == accept_cycle + 1) view = earlier;
   }
-  if (any_busy) {
+  if (view.cycle != accept_cycle + 1) {
+    errors_.push_back("START judged in a cycle the model has no record of");
+  }
+  if ((view.busy & mask) != 0) {
     log_event(SrcTimebase, ErrStartBusy, mask);
     return false;
   }
@@ -353,23 +365,11 @@ bool Model::start_command(uint32_t command) {
     delay = difference;
   }
 
-  // A window counts as scheduled from its RDO's start cycle, which may be
-  // this cycle, before the RDO has started in the model.
+  // A window counts as scheduled from its RDO's start cycle.
   const unsigned ro_clear = (command >> 12) & 3;
-  for (int input = 0; input < NumInputs; ++input) {
-    bool scheduled = inputs_[input].window.active;
-    for (const RdoEntry& entry : rdo_entries_) {
-      const bool opens = entry.cancel == CancelNone ||
-                         (entry.cancel == CancelCut && entry.start < entry.cut_cycle + 2);
-      if (static_cast<int>(entry.input) == input && entry.start == cycle_ && entry.owner &&
-          entry.code == ErrNone && opens) {
-        scheduled = true;
-      }
-    }
-    if (((ro_clear >> input) & 1) && scheduled) {
-      log_event(SrcTimebase, ErrStartRoClear, mask);
-      return false;
-    }
+  if ((ro_clear & view.windows) != 0) {
+    log_event(SrcTimebase, ErrStartRoClear, mask);
+    return false;
   }
   if (ro_clear != 0) ro_clears_.emplace_back(accept_cycle + delay, ro_clear);
 

@@ -515,6 +515,15 @@ class Model {
   uint32_t ro_status_before_[NumInputs] = {};
   uint32_t default_bits_ = 0;
   uint32_t default_before_ = 0;  // default register of the previous cycle, for decisions
+
+  // busy channels and scheduled or open windows of recent cycles, for the
+  // START refusals judged in C + 1
+  struct StartView {
+    uint64_t cycle;
+    unsigned busy;
+    unsigned windows;
+  };
+  std::deque<StartView> start_views_;
   uint32_t stale_count_ = 0;
   uint32_t rejected_count_ = 0;
   uint64_t next_tag_ = 1;
