@@ -483,7 +483,9 @@ swap arm against an AXI4 write to that bank              a beat that reaches the
                                                          and the arm waits for it; a later beat
                                                          gets SLVERR
 START against an AXI4 write to the envelope memory       as for the swap arm, with the lock taken
-                                                         in cycle *C* + L_REG of the START
+                                                         in cycle *C* + L_REG + 1 of the START and
+                                                         released one cycle after the last channel
+                                                         leaves busy
 END in the cycle the arm completes                       the END takes the swap
 stop and a halt in one cycle                             the halt is recorded, the channel ends
                                                          HALTED
@@ -499,5 +501,6 @@ read of a counter and an increment in one cycle          the read returns the va
                                                          increment
 host write to a locked setting                           SLVERR, no change, ``REG_LOCKED`` logged
 log pop and a new record in one cycle                    both happen
-two events of one source while its slot is full          the later one increments LOG_DROPS
+two events of one log lane while its slot is full        the later one increments LOG_DROPS
+simultaneous events of different lanes                   every one makes a record, in lane order
 =======================================================  ==========================================
