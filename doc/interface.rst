@@ -502,5 +502,6 @@ read of a counter and an increment in one cycle          the read returns the va
 host write to a locked setting                           SLVERR, no change, ``REG_LOCKED`` logged
 log pop and a new record in one cycle                    both happen
 two events of one log lane while its slot is full        the later one increments LOG_DROPS
-simultaneous events of different lanes                   every one makes a record, in lane order
+simultaneous events of different lanes                   each waits in its own lane and makes a
+                                                         record, lanes drained in round-robin order
 =======================================================  ==========================================
