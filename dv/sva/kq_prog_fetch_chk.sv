@@ -209,6 +209,21 @@ module kq_prog_fetch_chk
   assert property (!$isunknown({word_valid, swap_ready, active_bank, armed, host_rsp_valid}))
   else $error("kq_prog_fetch_chk: unknown control output");
 
+  // ===========================================================================
+  // Locked banks at the macro
+  // ===========================================================================
+
+  // Only the write half of a read accepted before the lock may pass.
+  a_shadow_bank_locked :
+  assert property (armed && host_use[!active_bank] |->
+                   host_write && host_rmw && rmw_seen[!active_bank])
+  else $error("kq_prog_fetch_chk: new host access reached the armed shadow bank");
+
+  a_active_bank_locked :
+  assert property (busy && host_use[active_bank] |->
+                   host_write && host_rmw && rmw_seen[active_bank])
+  else $error("kq_prog_fetch_chk: new host access reached the active bank while busy");
+
 endmodule
 
 bind kq_prog_fetch kq_prog_fetch_chk u_kq_prog_fetch_chk (

@@ -1,0 +1,16 @@
+// =============================================================================
+// fakeram7_256x256_box.sv : empty macro shell for proofs
+// =============================================================================
+
+// The read data of a program bank does not reach the lock properties, so the
+// macro is left as a black box with free outputs.
+(* blackbox *)
+module fakeram7_256x256 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  7:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
+);
+endmodule
