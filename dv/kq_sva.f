@@ -21,3 +21,9 @@ dv/sva/kq_stats_chk.sv
 dv/sva/kq_charge_sense_chk.sv
 dv/sva/kq_capture_chk.sv
 dv/sva/kq_axi_master_chk.sv
+dv/sva/kq_cover_top.sv
+dv/sva/kq_cover_cond.sv
+dv/sva/kq_cover_readout.sv
+dv/sva/kq_cover_capture.sv
+dv/sva/kq_cover_ch_regs.sv
+dv/sva/kq_cover_nco.sv
