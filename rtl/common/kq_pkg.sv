@@ -84,10 +84,11 @@ package kq_pkg;
   localparam int LOut = 19;
   localparam int LResult = 10;
   localparam int LDeliver = 2;
-  localparam int LStart = 12;
-  localparam int LSync = 4;
-  localparam int LBar = 4;
-  localparam int LSwap = 6;
+  localparam int LAnn = 3;
+  localparam int LStart = 15;
+  localparam int LSync = 5;
+  localparam int LBar = 7;
+  localparam int LSwap = 9;
   localparam int LReg = 3;
   localparam int LDrain = 84;
   localparam int MinRoDelay = 4;
@@ -188,6 +189,7 @@ package kq_pkg;
     ERR_RDO_COLLISION      = 8'h14,
     ERR_RDO_UPDATE_MODE    = 8'h15,
     ERR_RO_CLEAR_IN_WINDOW = 8'h16,
+    ERR_RDO_CUT            = 8'h17,
     ERR_TRIGGER_GLITCH     = 8'h18,
     ERR_START_TIME         = 8'h20,
     ERR_START_BUSY         = 8'h21,
