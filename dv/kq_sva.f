@@ -27,3 +27,6 @@ dv/sva/kq_cover_readout.sv
 dv/sva/kq_cover_capture.sv
 dv/sva/kq_cover_ch_regs.sv
 dv/sva/kq_cover_nco.sv
+dv/sva/kq_cover_issue.sv
+dv/sva/kq_cover_errlog.sv
+dv/sva/kq_cover_trigger.sv
