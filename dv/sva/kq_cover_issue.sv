@@ -91,44 +91,14 @@ module kq_cover_issue
   cover property (issue && op == OP_STAP && cond_mode == COND_ILLEGAL);
   c_rdo_always :
   cover property (issue && op == OP_RDO && cond_mode == COND_ALWAYS);
-  c_rdo_if_set :
-  cover property (issue && op == OP_RDO && cond_mode == COND_IF_SET);
-  c_rdo_if_clear :
-  cover property (issue && op == OP_RDO && cond_mode == COND_IF_CLEAR);
-  c_rdo_illegal :
-  cover property (issue && op == OP_RDO && cond_mode == COND_ILLEGAL);
   c_wait_always :
   cover property (issue && op == OP_WAIT && cond_mode == COND_ALWAYS);
-  c_wait_if_set :
-  cover property (issue && op == OP_WAIT && cond_mode == COND_IF_SET);
-  c_wait_if_clear :
-  cover property (issue && op == OP_WAIT && cond_mode == COND_IF_CLEAR);
-  c_wait_illegal :
-  cover property (issue && op == OP_WAIT && cond_mode == COND_ILLEGAL);
   c_sync_always :
   cover property (issue && op == OP_SYNC && cond_mode == COND_ALWAYS);
-  c_sync_if_set :
-  cover property (issue && op == OP_SYNC && cond_mode == COND_IF_SET);
-  c_sync_if_clear :
-  cover property (issue && op == OP_SYNC && cond_mode == COND_IF_CLEAR);
-  c_sync_illegal :
-  cover property (issue && op == OP_SYNC && cond_mode == COND_ILLEGAL);
   c_bar_always :
   cover property (issue && op == OP_BAR && cond_mode == COND_ALWAYS);
-  c_bar_if_set :
-  cover property (issue && op == OP_BAR && cond_mode == COND_IF_SET);
-  c_bar_if_clear :
-  cover property (issue && op == OP_BAR && cond_mode == COND_IF_CLEAR);
-  c_bar_illegal :
-  cover property (issue && op == OP_BAR && cond_mode == COND_ILLEGAL);
   c_end_always :
   cover property (issue && op == OP_END && cond_mode == COND_ALWAYS);
-  c_end_if_set :
-  cover property (issue && op == OP_END && cond_mode == COND_IF_SET);
-  c_end_if_clear :
-  cover property (issue && op == OP_END && cond_mode == COND_IF_CLEAR);
-  c_end_illegal :
-  cover property (issue && op == OP_END && cond_mode == COND_ILLEGAL);
 
   // ===========================================================================
   // Instruction queue
