@@ -1,0 +1,215 @@
+// =============================================================================
+// kq_errlog_formal.sv : record or drop proof of kq_errlog
+// =============================================================================
+
+module kq_errlog_formal
+  import kq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [          NumChannels-1:0] channel_event,
+    input logic                             timebase_event,
+    input logic [          NumTriggers-1:0] trigger_event,
+    input logic                             host_reg_event,
+    input logic                             host_mem_event,
+    input logic [            NumInputs-1:0] readout_event,
+    input logic [NumChannels+NumInputs-1:0] meas_event,
+    input logic                             capture_event,
+    input logic                             info_read
+);
+
+  localparam int NumMeasLanes = NumChannels + NumInputs;
+  localparam int NumLanes = NumChannels + 1 + NumTriggers + 2 + NumInputs + NumMeasLanes + 1;
+  localparam int TallyWidth = 4;
+
+  typedef logic [TallyWidth-1:0] tally_t;
+
+  logic  irq_o;
+  time_t now;
+
+  kq_err_if channels[NumChannels] ();
+  kq_err_if timebase ();
+  kq_err_if triggers[NumTriggers] ();
+  kq_err_if host_reg ();
+  kq_err_if host_mem ();
+  kq_err_if readout[NumInputs] ();
+  kq_err_if meas[NumMeasLanes] ();
+  kq_err_if capture ();
+  kq_reg_if regs ();
+  kq_run_if run ();
+
+  // ===========================================================================
+  // Sources
+  // ===========================================================================
+
+  for (genvar c = 0; c < NumChannels; c++) begin : g_channel
+    assign channels[c].valid  = channel_event[c];
+    assign channels[c].code   = ERR_ILLEGAL_OPCODE;
+    assign channels[c].detail = '0;
+  end
+
+  for (genvar n = 0; n < NumTriggers; n++) begin : g_trigger
+    assign triggers[n].valid  = trigger_event[n];
+    assign triggers[n].code   = ERR_TRIGGER_GLITCH;
+    assign triggers[n].detail = '0;
+  end
+
+  for (genvar i = 0; i < NumInputs; i++) begin : g_readout
+    assign readout[i].valid  = readout_event[i];
+    assign readout[i].code   = ERR_RO_CLEAR_IN_WINDOW;
+    assign readout[i].detail = '0;
+  end
+
+  for (genvar m = 0; m < NumMeasLanes; m++) begin : g_meas
+    assign meas[m].valid  = meas_event[m];
+    assign meas[m].code   = ERR_STALE_RESULT;
+    assign meas[m].detail = '0;
+  end
+
+  assign timebase.valid  = timebase_event;
+  assign timebase.code   = ERR_START_TIME;
+  assign timebase.detail = '0;
+  assign host_reg.valid  = host_reg_event;
+  assign host_reg.code   = ERR_REG_LOCKED;
+  assign host_reg.detail = '0;
+  assign host_mem.valid  = host_mem_event;
+  assign host_mem.code   = ERR_MEM_LOCKED;
+  assign host_mem.detail = '0;
+  assign capture.valid   = capture_event;
+  assign capture.code    = ERR_CAPTURE_WRITE;
+  assign capture.detail  = '0;
+
+  // The host only reads records, so the drop counter is never cleared.
+  assign regs.valid      = info_read;
+  assign regs.write      = 1'b0;
+  assign regs.addr       = RegLogInfo;
+  assign regs.wdata      = '0;
+  assign regs.wstrb      = '0;
+
+  assign run.busy        = '0;
+  assign run.halted      = '0;
+  assign run.done        = '0;
+  assign run.stopped     = '0;
+  assign now             = '0;
+
+  kq_errlog u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .now              (now),
+      .channels         (channels),
+      .timebase         (timebase),
+      .triggers         (triggers),
+      .host_reg         (host_reg),
+      .host_mem         (host_mem),
+      .readout          (readout),
+      .meas             (meas),
+      .capture          (capture),
+      .regs             (regs),
+      .run              (run),
+      .capture_threshold(1'b0),
+      .capture_overflow (1'b0),
+      .capture_error    (1'b0),
+      .irq_o            (irq_o)
+  );
+
+  // ===========================================================================
+  // Tallies
+  // ===========================================================================
+
+  // Each lane tallies its events, its records and its drops modulo 16, and
+  // an event still held in the slot or on its way to the counter is added
+  // back.
+  logic   [    NumLanes-1:0] event_lanes;
+  tally_t                    events         [NumLanes];
+  tally_t                    records        [NumLanes];
+  tally_t                    drops_seen     [NumLanes];
+  logic   [RegDataWidth-1:0] drops_expected;
+  logic   [RegDataWidth-1:0] drops_added;
+
+  assign event_lanes = {
+    capture_event,
+    meas_event,
+    readout_event,
+    host_mem_event,
+    host_reg_event,
+    trigger_event,
+    timebase_event,
+    channel_event
+  };
+
+  always_comb begin
+    drops_added = '0;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      drops_added += RegDataWidth'(u_dut.drop_last[lane]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drops_expected <= '0;
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        events[lane]     <= '0;
+        records[lane]    <= '0;
+        drops_seen[lane] <= '0;
+      end
+    end else begin
+      drops_expected <= u_dut.drops + drops_added;
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        events[lane]     <= events[lane] + tally_t'(event_lanes[lane]);
+        records[lane]    <= records[lane] + tally_t'(u_dut.log_push && u_dut.grant[lane]);
+        drops_seen[lane] <= drops_seen[lane] + tally_t'(u_dut.drop_last[lane]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  logic was_running;
+
+  always_ff @(posedge clk) begin
+    was_running <= rst_n;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // every event is a record, a counted drop or still on its way
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        assert (events[lane] == records[lane] + drops_seen[lane] +
+                tally_t'(u_dut.occupied[lane]) + tally_t'(u_dut.drop_last[lane]));
+      end
+
+      // the counter adds every drop until it saturates
+      if (was_running && u_dut.drops != '1) begin
+        assert (u_dut.drops == drops_expected);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Cover
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      cover (u_dut.drops == RegDataWidth'(2) && records[0] == tally_t'(2));
+      cover (u_dut.log_full && info_read);
+    end
+  end
+
+  // reset in the first cycle
+  logic past_valid = 1'b0;
+
+  always_ff @(posedge clk) begin
+    past_valid <= 1'b1;
+  end
+
+  always_comb begin
+    if (!past_valid) begin
+      assume (!rst_n);
+    end
+  end
+
+endmodule
