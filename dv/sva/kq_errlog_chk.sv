@@ -91,6 +91,35 @@ module kq_errlog_chk
   assert property (1'b1 |=> drops == $past(drops_next))
   else $error("kq_errlog_chk: drop counter %0d, expected %0d", drops, $past(drops_next));
 
+  // ===========================================================================
+  // Lane tallies
+  // ===========================================================================
+
+  // Every event of a lane is a record, a drop on its way to the counter or
+  // still held in the slot. The tallies wrap at 16, as only their balance
+  // matters.
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_tally
+    logic [3:0] events;
+    logic [3:0] records;
+    logic [3:0] drops_seen;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        events     <= '0;
+        records    <= '0;
+        drops_seen <= '0;
+      end else begin
+        events     <= events + 4'(event_valid[lane]);
+        records    <= records + 4'(log_push && grant[lane]);
+        drops_seen <= drops_seen + 4'(drop_last[lane]);
+      end
+    end
+
+    a_lane_balance :
+    assert property (events == records + drops_seen + 4'(occupied[lane]) + 4'(drop_last[lane]))
+    else $error("kq_errlog_chk: lane %0d lost an event", lane);
+  end
+
 endmodule
 
 bind kq_errlog kq_errlog_chk #(

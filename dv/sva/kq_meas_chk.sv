@@ -243,6 +243,24 @@ module kq_meas_chk
   assert property (1'b1 |=> lane_valid == $past({stale, event_valid}))
   else $error("kq_meas_chk: lane events %b do not follow the events", lane_valid);
 
+  // ===========================================================================
+  // One accept per input
+  // ===========================================================================
+
+  for (genvar i = 0; i < NumInputs; i++) begin : g_accept
+    logic [NumChannels-1:0] accepted_here;
+
+    always_comb begin
+      for (int c = 0; c < NumChannels; c++) begin
+        accepted_here[c] = accept[c] && int'(input_sel[c]) == i;
+      end
+    end
+
+    a_one_accept :
+    assert property ($onehot0(accepted_here))
+    else $error("kq_meas_chk: channels %b accepted on input %0d in one cycle", accepted_here, i);
+  end
+
 endmodule
 
 bind kq_meas kq_meas_chk u_kq_meas_chk (
