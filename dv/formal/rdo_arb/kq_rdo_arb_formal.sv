@@ -77,6 +77,7 @@ module kq_rdo_arb_formal
   logic [  NumChannels-1:0] lowest_on_input;
   logic [NumResultBits-1:0] announced_bits;
   logic [    NumInputs-1:0] accepts_on_input;
+  logic [    NumInputs-1:0] accepted_twice;
 
   always_comb begin
     announced_bits = '0;
@@ -96,9 +97,10 @@ module kq_rdo_arb_formal
 
     for (int i = 0; i < NumInputs; i++) begin
       accepts_on_input[i] = 1'b0;
+      accepted_twice[i]   = 1'b0;
       for (int c = 0; c < NumChannels; c++) begin
         if (u_dut.accept[c] && int'(input_sel[c]) == i) begin
-          assert (!accepts_on_input[i]);
+          accepted_twice[i]   = accepted_twice[i] || accepts_on_input[i];
           accepts_on_input[i] = 1'b1;
         end
       end
@@ -139,6 +141,7 @@ module kq_rdo_arb_formal
         end
       end
 
+      assert (accepted_twice == '0);
       assert (own_ahead == announced_last);
       assert (rejected == rejected_due[StartDelay-1]);
     end
