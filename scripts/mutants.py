@@ -11,6 +11,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
@@ -56,6 +57,8 @@ SKIP_START = re.compile(
     r"localparam|typedef|automatic|module|package|import|function|task|interface|"
     r"modport|struct|enum|union|for|bind|default|`)\b"
 )
+GENERATE_BLOCK = re.compile(r"\bbegin\s*:\s*\w+\s*$")
+ELABORATION_TASK = re.compile(r"^\s*\$(error|fatal|warning|info)\b")
 SKIP_END = re.compile(r"^end\w*\b(?!\s+else\b)")
 SKIP_ANYWHERE = re.compile(
     r"\b(assert|assume|cover|property|sequence|disable iff)\b|\$(error|fatal|warning|info|display)|\""
@@ -136,9 +139,28 @@ def masked_lines(path):
         yield number, raw, "".join(code)
 
 
+def elaboration_checks(lines):
+    """Numbers of the lines that form the condition of an elaboration check."""
+    checked = set()
+    for index, (_, _, code) in enumerate(lines[:-1]):
+        if not GENERATE_BLOCK.search(code) or not ELABORATION_TASK.search(lines[index + 1][2]):
+            continue
+        for back in range(index, max(-1, index - 10), -1):
+            checked.add(lines[back][0])
+            if re.match(r"\s*(end\s+)?(else\s+)?if\b", lines[back][2]):
+                break
+    return checked
+
+
 def candidate_lines(path, kind=None):
     """Yield (number, raw, code) of the lines that may be mutated."""
-    for number, raw, code in masked_lines(path):
+    lines = list(masked_lines(path))
+    # A fault in the condition of a parameter check only trips the check and
+    # stops elaboration, so such lines would only add rows that never build.
+    checked = elaboration_checks(lines)
+    for number, raw, code in lines:
+        if number in checked:
+            continue
         stripped = code.strip()
         if not stripped or SKIP_ANYWHERE.search(stripped):
             continue
@@ -284,6 +306,12 @@ def run_baseline(test):
 
 
 def run_row(row):
+    started = time.monotonic()
+    verdict = mutate_and_test(row)
+    return verdict, time.monotonic() - started
+
+
+def mutate_and_test(row):
     copy = WORK / row["id"]
     make_copy(copy)
     target = copy / row["file"]
@@ -298,11 +326,13 @@ def run_row(row):
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("\n".join(lines))
 
+    # A wall-clock time-out says nothing about the fault, so it is no kill. The
+    # bench's own cycle watchdog ends with a failure and does count.
     result = run_test(copy, row["test"], WORK / f"{row['id']}.log")
-    if result in ("fail", "timeout"):
+    if result == "fail":
         shutil.rmtree(copy, ignore_errors=True)
-        return "KILLED" if result == "fail" else "KILLED-TIMEOUT"
-    return "SURVIVED" if result == "pass" else "NOBUILD"
+        return "KILLED"
+    return {"pass": "SURVIVED", "timeout": "TIMEOUT"}.get(result, "NOBUILD")
 
 
 def run(args):
@@ -323,6 +353,8 @@ def run(args):
         status = (row["status"] or "").strip()
         if status.startswith("waived:"):
             print(f"WAIVED {row['id']} ({status[len('waived:'):].strip()})")
+        elif status.startswith("left:"):
+            print(f"LEFT {row['id']} ({status[len('left:'):].strip()})")
         elif status != "active" or not row["line"].isdigit() or not copied_path(row["file"]):
             print(f"BADROW {row['id']}")
             failed += 1
@@ -352,9 +384,9 @@ def run(args):
                 jobs[pool.submit(run_row, row)] = row
         for job in as_completed(jobs):
             row = jobs[job]
-            verdict = job.result()
-            print(f"{verdict} {row['id']} ({row['unit']}, {row['kind']}, {row['test']})",
-                  flush=True)
+            verdict, seconds = job.result()
+            print(f"{verdict} {row['id']} ({row['unit']}, {row['kind']}, {row['test']}, "
+                  f"{seconds:.0f} s)", flush=True)
             if verdict.startswith("KILLED"):
                 passed += 1
             else:

@@ -37,7 +37,7 @@ HELPERS = {
 
 # Header names whose package constant does not follow from the name. A field
 # maps to (msb or None, lsb, width or None), anything else to an expression.
-RENAMED_PREFIXES = (("KQ_RULE_", "KQ_CH_RULE_"), ("KQ_IIR_COEF", "KQ_CH_IIR_COEF"),
+RENAMED_PREFIXES = (("KQ_RULE_", "KQ_CH_RULE_"), ("KQ_IIR_", "KQ_CH_IIR_"),
                     ("KQ_COEF_", "KQ_CH_COEF_"), ("KQ_START_CHANNELS", "KQ_START_CHAN_MASK"))
 FIELDS = {
     "KQ_START_CHAN_MASK": (None, "StartChanMaskLsb", "NumChannels"),
@@ -90,9 +90,9 @@ EXPRESSIONS = {
     "KQ_TRIG_WIDTH": "RegTrigWidth + RegWordStride * n",
     "KQ_TRIG_GLITCH": "RegTrigGlitch + RegWordStride * n",
     "KQ_CH_RULE": "RegChRule + RegWordStride * f",
-    "KQ_CH_IIR_A1": "RegChIirA1 + RegWordStride * p",
+    "KQ_CH_IIR_D1": "RegChIirD1 + RegWordStride * p",
     "KQ_CH_IIR_B1": "RegChIirB1 + RegWordStride * m",
-    "KQ_CH_IIR_A2": "RegChIirA2 + RegWordStride * p",
+    "KQ_CH_IIR_D2": "RegChIirD2 + RegWordStride * p",
     "KQ_CH_IIR_B2": "RegChIirB2 + RegWordStride * m",
     "KQ_CH_FIR_I": "RegChFirI + RegWordStride * j",
     "KQ_CH_FIR_Q": "RegChFirQ + RegWordStride * j",

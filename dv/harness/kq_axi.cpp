@@ -2,9 +2,11 @@
 // kq_axi.cpp : AXI4-Lite and AXI4 masters with response checks
 // =============================================================================
 
+#include <algorithm>
 #include <cstdio>
 
 #include "kq_bench.h"
+#include "kq_cover.h"
 
 namespace kq {
 
@@ -21,6 +23,11 @@ std::string hex(uint64_t value) {
 const char* resp_name(unsigned resp) {
   static const char* const names[] = {"OKAY", "EXOKAY", "SLVERR", "DECERR"};
   return names[resp & 3];
+}
+
+void cover_response(const char* prefix, unsigned resp) {
+  static const char* const names[] = {"okay", "exokay", "slverr", "decerr"};
+  cover(std::string(prefix) + names[resp & 3]);
 }
 
 }  // namespace
@@ -175,11 +182,15 @@ void LiteMaster::settle() {
     if (op->resp != expected.resp && op->resp != expected.alt_resp) {
       bench_->fail(what + ": " + resp_name(op->resp) + ", expected " + resp_name(expected.resp));
     } else if (!op->write && ((op->rdata ^ expected.data) & expected.care) != 0 &&
-               !(expected.alt_valid && ((op->rdata ^ expected.alt_data) & expected.care) == 0)) {
+               !(expected.alt_valid && ((op->rdata ^ expected.alt_data) & expected.care) == 0) &&
+               std::none_of(expected.choices.begin(), expected.choices.end(), [&](uint32_t choice) {
+                 return ((op->rdata ^ choice) & expected.care) == 0;
+               })) {
       bench_->fail(what + " accepted in cycle " + std::to_string(op->accept_cycle) + ": data " +
                    hex(op->rdata) + ", expected " + hex(expected.data) +
                    (expected.care != 0xffffffff ? " under mask " + hex(expected.care) : ""));
     }
+    cover_response(op->write ? "axil_write_" : "axil_read_", op->resp);
     op->done = true;
     op->done_cycle = bench_->cycle();
     item = checking_.erase(item);
@@ -332,6 +343,7 @@ void MemMaster::observe(const Inputs& in, const Outputs& out) {
       return;
     }
     op->resp = out.axi_bresp;
+    cover_response("axi_write_", op->resp);
     op->done = true;
     op->done_cycle = cycle;
     b_order_.pop_front();
@@ -367,6 +379,7 @@ void MemMaster::observe(const Inputs& in, const Outputs& out) {
       return;
     }
     op->rresp.push_back(out.axi_rresp);
+    cover_response("axi_read_", out.axi_rresp);
     op->rdata.push_back(out.axi_rdata);
     if (beat == op->length) {
       op->resp = out.axi_rresp;

@@ -4,6 +4,8 @@
 
 #include "kq_bench.h"
 
+#include "kq_cover.h"
+
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
@@ -40,6 +42,18 @@ void Bench::step() {
   Inputs& in = in_;
   in.rst_n = reset_left_ == 0;
 
+  // rst_n in mid-traffic
+  if (!in.rst_n && seen_reset_edge_ && rst_n_before_) {
+    if (!lite.idle() || !mem.idle()) cover("reset_host_in_flight");
+    for (int channel = 0; channel < NumChannels; ++channel) {
+      if (model.busy(channel)) {
+        cover("reset_channel_busy");
+        break;
+      }
+    }
+  }
+  rst_n_before_ = in.rst_n;
+
   // host drivers
   in.axil_awvalid = in.axil_wvalid = in.axil_arvalid = false;
   in.axi_awvalid = in.axi_wvalid = in.axi_arvalid = false;
@@ -66,9 +80,8 @@ void Bench::step() {
 
   // converters and the capture inputs
   drive_adc(&in);
-  in.cap_awready = chance(50);
-  in.cap_wready = chance(50);
-  in.cap_bvalid = false;
+  if (!in.rst_n) capture.drop();
+  capture.drive(&in);
 
   dut_->set(in);
   Outputs out;
@@ -77,6 +90,7 @@ void Bench::step() {
   if (in.rst_n) {
     lite.observe(in, out);
     mem.observe(in, out);
+    capture.observe(in, out);
   }
   dut_->edge();
   const std::string error = dut_->error();
@@ -222,6 +236,7 @@ void Bench::check_outputs(const Inputs& in, const Outputs& out) {
   const uint64_t here = cycle();
 
   // DAC lanes
+  model.match_outputs(out.dac_i, out.dac_q);
   for (int channel = 0; channel < NumChannels; ++channel) {
     for (int lane = 0; lane < Lanes; ++lane) {
       const int32_t model_i = model.dac_i(channel, lane);
@@ -260,9 +275,6 @@ void Bench::check_outputs(const Inputs& in, const Outputs& out) {
          (model.irq() ? "1" : "0") + " for the last " + std::to_string(IrqSlack + 1) + " cycles");
   }
 
-  // capture port is not built
-  if (out.cap_awvalid || out.cap_wvalid) fail("capture master raised AWVALID or WVALID");
-
   // handshake outputs while rst_n is low
   if (model.in_reset() && !in.rst_n) {
     const std::pair<const char*, bool> handshakes[] = {
@@ -271,6 +283,7 @@ void Bench::check_outputs(const Inputs& in, const Outputs& out) {
         {"s_axil_rvalid", out.axil_rvalid},   {"s_axi_awready", out.axi_awready},
         {"s_axi_wready", out.axi_wready},     {"s_axi_bvalid", out.axi_bvalid},
         {"s_axi_arready", out.axi_arready},   {"s_axi_rvalid", out.axi_rvalid},
+        {"m_axi_awvalid", out.cap_awvalid},   {"m_axi_wvalid", out.cap_wvalid},
         {"m_axi_bready", out.cap_bready && check_capture_ready}};
     std::string high;
     for (const auto& [name, value] : handshakes) {
@@ -368,6 +381,21 @@ int Bench::finish(const std::string& name) {
     printf("first-sample index: %llu pulses checked, %llu misplaced\n",
            static_cast<unsigned long long>(pulses_checked),
            static_cast<unsigned long long>(pulses_misplaced));
+  }
+  const CaptureTotals& totals = model.capture_totals();
+  if (totals.bursts > 0 || totals.produced > 0) {
+    printf("capture: %llu records produced, %llu checked (%llu optional), %llu dropped (%llu ahead "
+           "of a written record), %llu bursts, %llu beats, %llu empty beats, %llu error "
+           "responses\n",
+           static_cast<unsigned long long>(totals.produced),
+           static_cast<unsigned long long>(totals.checked),
+           static_cast<unsigned long long>(totals.optional),
+           static_cast<unsigned long long>(totals.dropped),
+           static_cast<unsigned long long>(totals.skipped),
+           static_cast<unsigned long long>(totals.bursts),
+           static_cast<unsigned long long>(totals.beats),
+           static_cast<unsigned long long>(totals.empty_beats),
+           static_cast<unsigned long long>(totals.errors));
   }
   if (dac_mismatches_ > 0) {
     printf("DAC: %llu of %llu samples differ\n", static_cast<unsigned long long>(dac_mismatches_),

@@ -11,6 +11,7 @@
 #include <string>
 #include <vector>
 
+#include "kq_axi_slave.h"
 #include "kq_model.h"
 #include "kq_ports.h"
 
@@ -201,6 +202,7 @@ class Bench {
   Model model;
   LiteMaster lite{this};
   MemMaster mem{this};
+  AxiSlave capture{this};
   std::mt19937_64 rng;
   BenchOptions options;
   bool gaps = false;
@@ -238,6 +240,7 @@ class Bench {
   Inputs in_;
   int reset_left_ = 0;
   bool seen_reset_edge_ = false;
+  bool rst_n_before_ = false;
   uint64_t cycles_since_reset_ = 0;
   unsigned trig_levels_ = 0;
   std::vector<TriggerPulse> trigger_pulses_;

@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "kq_bench.h"
+#include "kq_cover.h"
 #include "kq_script.h"
 
 namespace {
@@ -18,7 +19,8 @@ void usage() {
       "usage: kq_harness --test NAME [--seed N | --seeds FIRST:LAST] [--cases DIR]\n"
       "                  [--capture CHANNEL --capture-file FILE.npy] [--limit CYCLES]\n"
       "                  [--gaps 0|1] [--backpressure 0|1] [--verbose] [+verilator+...]\n"
-      "NAME is random, random_ro, latency or the name of a .kqt file in the cases folder.\n");
+      "NAME is random, random_ro, random_cond, random_cap, latency, latency_cond or a .kqt file\n"
+      "in the cases folder.\n");
 }
 
 bool parse_number(const std::string& text, uint64_t* value) {
@@ -90,7 +92,8 @@ int main(int argc, char** argv) {
   if (seeds.empty()) seeds.push_back(1);
 
   const std::string path = cases + "/" + test + ".kqt";
-  const bool generated = test == "random" || test == "random_ro" || test == "latency";
+  const bool generated = test == "random" || test == "random_ro" || test == "random_cond" ||
+                         test == "random_cap" || test == "latency" || test == "latency_cond";
   if (!generated && !std::ifstream(path)) {
     printf("ERROR no test %s (looked for %s)\n", test.c_str(), path.c_str());
     return 2;
@@ -112,15 +115,17 @@ int main(int argc, char** argv) {
     bench.gaps = gaps >= 0 ? gaps != 0 : seed > 1;
     bench.backpressure = backpressure >= 0 ? backpressure != 0 : seed > 1;
 
-    if (test == "random" || test == "random_ro") {
-      kq::run_random(&bench, test == "random_ro");
-    } else if (test == "latency") {
-      kq::run_latency(&bench);
+    if (test == "random" || test == "random_ro" || test == "random_cond" || test == "random_cap") {
+      kq::run_random(&bench, test == "random_ro" || test == "random_cap", test == "random_cond",
+                     test == "random_cap");
+    } else if (test == "latency" || test == "latency_cond") {
+      kq::run_latency(&bench, test == "latency_cond");
     } else {
       kq::run_script(&bench, path);
     }
     if (bench.finish("top_" + test) != 0) ++failed;
   }
+  if (!kq::write_covers("top_" + test)) ++failed;
 
   printf("%s top_%s: %zu seeds, %d failed\n", failed ? "FAIL" : "PASS", test.c_str(), seeds.size(),
          failed);

@@ -20,10 +20,21 @@ constexpr uint64_t MaxWindow = 48;
 constexpr unsigned BitsPerInput = 8;
 constexpr unsigned MaxConditionals = 12;
 
+// coefficient writes during a run, each of which may open timing readings
+constexpr unsigned MaxLiveWrites = 6;
+
+// capture
+constexpr uint64_t CaptureQuiet = 150;
+
 class RandomTest {
  public:
-  RandomTest(Bench* bench, bool readout)
-      : bench_(*bench), rng_(bench->rng), loader_(bench), readout_(readout) {}
+  RandomTest(Bench* bench, bool readout, bool conditioning, bool capture)
+      : bench_(*bench),
+        rng_(bench->rng),
+        loader_(bench),
+        readout_(readout),
+        conditioning_(conditioning),
+        capture_(capture) {}
   int run();
 
  private:
@@ -33,6 +44,8 @@ class RandomTest {
   void write_reg(uint32_t address, uint32_t data);
   void setup();
   void channel_settings();
+  void coefficients(int channel);
+  uint32_t coefficient_word(uint32_t offset);
   std::vector<uint64_t> program(int channel, const std::vector<unsigned>& barriers,
                                 size_t segment_length);
   void start_run();
@@ -42,8 +55,11 @@ class RandomTest {
   void readout_settings();
   void readout_traffic();
   void readout_checks();
+  void disturb();
   bool readout_slot(int channel, std::vector<uint64_t>* words);
   int64_t conditional_bit(int channel);
+  void capture_setup();
+  void capture_traffic();
 
   Bench& bench_;
   std::mt19937_64& rng_;
@@ -65,6 +81,26 @@ class RandomTest {
   uint64_t shots_ = 0;
   uint64_t ones_ = 0;
   uint64_t invalids_ = 0;
+
+  uint64_t joint_counts_ = 0;
+
+  bool conditioning_ = false;
+  unsigned live_writes_ = 0;
+  // A stop of a reader while it has an RDO in flight, a readout reset
+  // while a window is scheduled or open, and a halt right after an RDO
+  int stop_channel_ = -1;
+  uint64_t stop_from_ = 0;
+  int reset_input_ = -1;
+  uint64_t reset_from_ = 0;
+  bool halt_planned_ = false;
+  uint64_t stops_ = 0;
+  uint64_t resets_ = 0;
+  uint64_t halts_ = 0;
+
+  // The host frees the ring from a WPTR read now and then.
+  bool capture_ = false;
+  unsigned consume_percent_ = 0;
+  LiteHandle wptr_read_;
 };
 
 uint64_t RandomTest::word(const std::string& mnemonic, const AsmFields& fields) {
@@ -143,6 +179,42 @@ void RandomTest::channel_settings() {
     write_reg(base + RegChSkew, skew);
     const unsigned slew = chance(40) ? 0 : static_cast<unsigned>(1 + pick(chance(50) ? 200 : 65535));
     write_reg(base + RegChSlew, slew);
+    if (conditioning_) coefficients(channel);
+  }
+}
+
+// =============================================================================
+// Conditioning
+// =============================================================================
+
+// Mostly a calibrated chain near identity, sometimes any code at all
+uint32_t RandomTest::coefficient_word(uint32_t offset) {
+  auto near = [&](int64_t centre, int64_t spread) {
+    return static_cast<uint32_t>((centre + static_cast<int64_t>(pick(2 * spread + 1)) - spread) & 0xffff);
+  };
+  const bool wild = chance(15);
+  if (offset == RegChQmcI) return wild ? static_cast<uint32_t>(rng_()) : near(16384, 2000) | near(0, 1500) << 16;
+  if (offset == RegChQmcQ) return wild ? static_cast<uint32_t>(rng_()) : near(0, 1500) | near(16384, 2000) << 16;
+  if (offset == RegChOffset) return wild ? static_cast<uint32_t>(rng_()) : near(0, 600) | near(0, 600) << 16;
+  if (offset >= RegChFirI) {
+    const bool first = offset == RegChFirI || offset == RegChFirQ;
+    if (wild) return static_cast<uint32_t>(rng_());
+    return (first ? near(15000, 3000) : near(0, 800)) | near(0, first ? 1500 : 300) << 16;
+  }
+
+  // IIR: a time constant from 64 to 2^20 samples and a gain below 1/8, or a
+  // bias-tee inverse with no decay
+  const bool decay = (offset - RegChIirD1) % 0x20 < 0x10;
+  if (wild) return static_cast<uint32_t>(rng_()) & (decay ? 0x3fffff : 0x3fffffff);
+  if (decay) return chance(20) ? 0 : static_cast<uint32_t>(pick(uint64_t{1} << (10 + pick(12))));
+  const int64_t gain = static_cast<int64_t>(pick(uint64_t{1} << (16 + pick(13))));
+  return static_cast<uint32_t>((chance(50) ? -gain : gain) & 0x3fffffff);
+}
+
+void RandomTest::coefficients(int channel) {
+  const uint32_t base = RegChannelBase + RegChannelSpan * static_cast<uint32_t>(channel);
+  for (uint32_t offset = RegChIirD1; offset < RegChCoefEnd; offset += 4) {
+    if (CondChain::mapped(offset)) write_reg(base + offset, coefficient_word(offset));
   }
 }
 
@@ -232,6 +304,12 @@ void RandomTest::readout_setup() {
     loader_.load(MemWeightBase + MemWeightSpan * static_cast<uint32_t>(input), words);
     write_reg(base + RegRoMode, 0);
   }
+
+  // Correlator c pairs bit c of input 0's reader with bit 8 + c of input 1's.
+  for (uint32_t correlator = 0; correlator < NumCorrelators; ++correlator) {
+    write_reg(RegStatsBase + RegStatsPair + 4 * correlator,
+              correlator | (BitsPerInput + correlator) << 8 | 1u << 16);
+  }
 }
 
 // Mode, delay, NCO and the four sets of both inputs, the ADC traces, the
@@ -299,6 +377,14 @@ bool RandomTest::readout_slot(int channel, std::vector<uint64_t>* words) {
                                 {"window", static_cast<int64_t>(1 + pick(MaxWindow))},
                                 {"silent", chance(50) ? 1 : 0},
                                 {"frame", static_cast<int64_t>(pick(4))}}));
+
+  // A reserved bit halts the reader in the cycle after the RDO's pulse.
+  if (halt_planned_ && chance(10)) {
+    words->push_back(word("sta", {{"amp", 1}, {"dur", 1}, {"or", 0x10000}}));
+    halt_planned_ = false;
+    ++halts_;
+    return true;
+  }
   words->push_back(word("wait", {{"dur", ro_delay_[input]}}));
   return true;
 }
@@ -342,6 +428,26 @@ void RandomTest::readout_traffic() {
   trace.events.push_back(event);
 }
 
+// The stop is written once the reader has an RDO between its announcement
+// and the end of its pulse, so that with L_REG the stop lands on some stage
+// of it. The reset waits for a window.
+void RandomTest::disturb() {
+  if (stop_channel_ >= 0 && bench_.cycle() >= stop_from_ && bench_.lite.idle() &&
+      bench_.model.rdo_in_flight(stop_channel_)) {
+    bench_.lite.write(RegChannelBase + RegChannelSpan * static_cast<uint32_t>(stop_channel_) + RegChCmd,
+                      1);
+    stop_channel_ = -1;
+    ++stops_;
+  }
+  if (reset_input_ >= 0 && bench_.cycle() >= reset_from_ && bench_.lite.idle() &&
+      bench_.model.window_active(reset_input_)) {
+    bench_.lite.write(RegReadoutBase + RegReadoutSpan * static_cast<uint32_t>(reset_input_) + RegRoCmd,
+                      1);
+    reset_input_ = -1;
+    ++resets_;
+  }
+}
+
 void RandomTest::readout_checks() {
   static const uint32_t offsets[] = {RegMeasValid, RegMeasValue, RegMeasInvalid,
                                      RegMeasPending, RegMeasStale, RegMeasRejected};
@@ -350,12 +456,67 @@ void RandomTest::readout_checks() {
     bench_.lite.read(RegReadoutBase + RegReadoutSpan * static_cast<uint32_t>(input) + RegRoStatus);
   }
   bench_.wait_idle();
+
+  // statistics of every bit a reader writes, and the joint counts
+  for (uint32_t bit = 0; bit < 2 * BitsPerInput; ++bit) {
+    write_reg(RegStatsBase + RegStatsSelect, bit);
+    for (uint32_t offset = RegStatsShots; offset <= RegStatsSumQHi; offset += 4) {
+      bench_.lite.read(RegStatsBase + offset);
+    }
+    bench_.wait_idle();
+  }
+  std::vector<LiteHandle> joints;
+  for (uint32_t index = 0; index < 4 * NumCorrelators; ++index) {
+    joints.push_back(bench_.lite.read(RegStatsBase + RegStatsJoint + 4 * index));
+  }
+  bench_.wait_idle();
+  for (const LiteHandle& joint : joints) joint_counts_ += joint->rdata;
   while (!bench_.shots.empty()) {
     const ShotRecord& shot = bench_.shots.front();
     ++shots_;
     if (shot.value) ++ones_;
     if (shot.invalid) ++invalids_;
     bench_.shots.pop_front();
+  }
+}
+
+// =============================================================================
+// Capture
+// =============================================================================
+
+// A random ring, stream mix and slave behaviour for the whole test
+void RandomTest::capture_setup() {
+  // A host that never frees the smallest ring fills it, so records are
+  // dropped.
+  consume_percent_ = static_cast<unsigned>(pick(3));
+  const unsigned size_log2 =
+      static_cast<unsigned>(CapMinSizeLog2 + (consume_percent_ == 0 ? 0 : pick(5)));
+  const uint64_t base = (rng_() & 0xffffffffffull) & ~((uint64_t{1} << size_log2) - 1);
+  write_reg(RegCapBase + RegCapSize, size_log2);
+  write_reg(RegCapBase + RegCapBaseHi, static_cast<uint32_t>(base >> 32));
+  write_reg(RegCapBase + RegCapBaseLo, static_cast<uint32_t>(base));
+  write_reg(RegCapBase + RegCapThreshold, static_cast<uint32_t>(pick(1u << size_log2)));
+  write_reg(RegCapBase + RegCapCtrl, static_cast<uint32_t>(1 + pick(7)));
+  AxiSlave& slave = bench_.capture;
+  slave.aw_ready = static_cast<int>(30 + pick(71));
+  slave.w_ready = static_cast<int>(30 + pick(71));
+  slave.b_valid = static_cast<int>(30 + pick(71));
+  printf("capture: ring of %llu bytes at 0x%llx, CTRL %u, ready %d %d %d percent, host %u "
+         "percent\n",
+         static_cast<unsigned long long>(uint64_t{1} << size_log2),
+         static_cast<unsigned long long>(base), bench_.model.capture_ctrl(), slave.aw_ready,
+         slave.w_ready, slave.b_valid, consume_percent_);
+}
+
+void RandomTest::capture_traffic() {
+  if (wptr_read_) {
+    if (!wptr_read_->done) return;
+    if (!wptr_read_->dropped) bench_.lite.write(RegCapBase + RegCapRptr, wptr_read_->rdata);
+    wptr_read_.reset();
+    return;
+  }
+  if (bench_.lite.idle() && chance(consume_percent_)) {
+    wptr_read_ = bench_.lite.read(RegCapBase + RegCapWptr);
   }
 }
 
@@ -367,6 +528,13 @@ void RandomTest::traffic() {
   if (!bench_.lite.idle() || !chance(20)) return;
   const int channel = static_cast<int>(pick(NumChannels));
   const uint32_t base = RegChannelBase + RegChannelSpan * channel;
+  if (conditioning_ && live_writes_ < MaxLiveWrites && chance(3)) {
+    uint32_t offset = RegChIirD1 + 4 * static_cast<uint32_t>(pick((RegChCoefEnd - RegChIirD1) / 4));
+    if (!CondChain::mapped(offset)) offset = RegChOffset;
+    bench_.lite.write(base + offset, coefficient_word(offset));
+    ++live_writes_;
+    return;
+  }
   if (readout_ && chance(30)) {
     static const uint32_t views[] = {RegMeasBase + RegMeasValid, RegMeasBase + RegMeasValue,
                                      RegMeasBase + RegMeasInvalid, RegMeasBase + RegMeasPending,
@@ -416,6 +584,13 @@ void RandomTest::start_run() {
     follower_ = order[3];
     conditionals_ = 0;
     readout_settings();
+
+    const int victim = reader_[pick(NumInputs)];
+    stop_channel_ = chance(50) ? victim : -1;
+    stop_from_ = bench_.cycle() + 200 + pick(1500);
+    reset_input_ = chance(50) ? static_cast<int>(pick(NumInputs)) : -1;
+    reset_from_ = bench_.cycle() + 200 + pick(1500);
+    halt_planned_ = chance(30);
   }
 
   // Programs go to the active bank, and a swap program to the shadow bank of
@@ -465,11 +640,22 @@ void RandomTest::start_run() {
     bool busy = false;
     for (int channel = 0; channel < NumChannels; ++channel) busy |= bench_.model.busy(channel);
     if (!busy && guard > 20) break;
+    if (readout_) disturb();
     traffic();
     if (readout_) readout_traffic();
+    if (capture_) capture_traffic();
     bench_.step();
   }
   bench_.wait_idle();
+
+  // The model counts a record as dropped only once the engine is quiet.
+  if (capture_) {
+    bench_.run(CaptureQuiet);
+    bench_.lite.read(RegCapBase + RegCapWptr);
+    bench_.lite.read(RegCapBase + RegCapDrops);
+    bench_.lite.read(RegCapBase + RegCapStatus);
+    bench_.wait_idle();
+  }
 }
 
 void RandomTest::finish_checks() {
@@ -494,9 +680,11 @@ int RandomTest::run() {
   bench_.run(10);
   setup();
   if (readout_) readout_setup();
+  if (capture_) capture_setup();
   const int runs = chance(50) ? 2 : 1;
   for (int run = 0; run < runs && !bench_.stopped(); ++run) {
     for (bool& flag : conditional_) flag = false;
+    live_writes_ = 0;
     channel_settings();
     start_run();
     bench_.run(20);
@@ -506,22 +694,28 @@ int RandomTest::run() {
   if (readout_) {
     const FeedbackCounts& counts = bench_.model.feedback_counts();
     printf("readout: %llu results, %llu ones, %llu invalid, %llu decisions on results, %llu on "
-           "defaults, %llu rule steps, %llu rejected, %llu stale\n",
+           "defaults, %llu rule steps, %llu rejected, %llu stale, %llu cut\n",
            static_cast<unsigned long long>(shots_), static_cast<unsigned long long>(ones_),
            static_cast<unsigned long long>(invalids_),
            static_cast<unsigned long long>(counts.decisions_on_result),
            static_cast<unsigned long long>(counts.decisions_on_default),
            static_cast<unsigned long long>(counts.rule_steps),
            static_cast<unsigned long long>(counts.rejected),
-           static_cast<unsigned long long>(counts.stale));
+           static_cast<unsigned long long>(counts.stale),
+           static_cast<unsigned long long>(counts.cut));
+    printf("readout disturbances: %llu stops, %llu readout resets, %llu halts after an RDO\n",
+           static_cast<unsigned long long>(stops_), static_cast<unsigned long long>(resets_),
+           static_cast<unsigned long long>(halts_));
+    printf("statistics: %llu joint counts read\n", static_cast<unsigned long long>(joint_counts_));
   }
+  if (conditioning_) printf("coefficient timing: %s\n", bench_.model.chain_timing().c_str());
   return bench_.failed() ? 1 : 0;
 }
 
 }  // namespace
 
-int run_random(Bench* bench, bool readout) {
-  RandomTest test(bench, readout);
+int run_random(Bench* bench, bool readout, bool conditioning, bool capture) {
+  RandomTest test(bench, readout, conditioning, capture);
   return test.run();
 }
 

@@ -119,6 +119,7 @@ class Runner {
   // waiting
   void wait_for(const LiteHandle& op);
   void wait_for(const MemHandle& op);
+  LiteHandle write_at(uint32_t address, uint32_t data, int64_t at);
 
   // commands
   void command(const Line& line, size_t* index, const std::vector<Line>& lines);
@@ -137,6 +138,13 @@ class Runner {
   void do_shot(const Line& line);
   void do_state(const Line& line);
   void do_settle(const Line& line);
+  void do_coef(const Line& line);
+  void do_stats(const Line& line);
+  void do_joint(const Line& line);
+  void do_dac_capture(const Line& line);
+  std::vector<int64_t> list(const Line& line, const std::string& name);
+  uint32_t checked_read(uint32_t address, const std::string& what, const Line& line,
+                        const std::string& name);
   void check_resp(const std::string& what, unsigned seen, const Line& line);
 
   struct Deadline {
@@ -151,6 +159,9 @@ class Runner {
   void name(const Line& line, const LiteHandle& lite, const MemHandle& mem);
   void do_align(const Line& line);
   void do_logdrain();
+  void do_logcount(const Line& line);
+  void do_capslave(const Line& line);
+  void do_capture(const Line& line);
 
   Bench* bench_;
   Loader loader_;
@@ -276,18 +287,59 @@ void Runner::wait_for(const MemHandle& op) {
   while (!op->done && !bench_->stopped()) bench_->step();
 }
 
+// A probe write to SCRATCH measures how long the port takes to accept, and
+// the write then goes out so that it is accepted in the cycle named by at.
+LiteHandle Runner::write_at(uint32_t address, uint32_t data, int64_t at) {
+  const bool saved_gaps = bench_->gaps;
+  const bool saved_backpressure = bench_->backpressure;
+  bench_->gaps = false;
+  bench_->backpressure = false;
+
+  LiteHandle probe = bench_->lite.write(RegGlobalBase + RegScratch, 0);
+  const uint64_t queued = bench_->cycle();
+  wait_for(probe);
+  const uint64_t delay = probe->accept_cycle - queued;
+  const uint64_t target = static_cast<uint64_t>(at) & TimeMask;
+  const uint64_t issue = (target - delay) & TimeMask;
+  LiteHandle op;
+  if (((issue - bench_->now()) & TimeMask) > (uint64_t{1} << 40)) {
+    error("accept time " + std::to_string(target) + " is too near, now " +
+          std::to_string(bench_->now()));
+  } else {
+    while (bench_->now() != issue && !bench_->stopped()) bench_->step();
+    op = bench_->lite.write(address, data);
+    wait_for(op);
+    if (!op->dropped && !bench_->stopped() && op->accept_time != target) {
+      error("write accepted at " + std::to_string(op->accept_time) + ", not " +
+            std::to_string(target));
+    }
+  }
+  bench_->gaps = saved_gaps;
+  bench_->backpressure = saved_backpressure;
+  return op;
+}
+
 // =============================================================================
 // Commands
 // =============================================================================
 
 void Runner::do_write(const Line& line, size_t first, bool blocking) {
-  allow(line, {"strb", "resp", "within", "name"});
+  allow(line, {"strb", "resp", "within", "name", "at"});
   if (line.words.size() != first + 2) {
     error("write takes an address and a value");
     return;
   }
   const uint32_t address = static_cast<uint32_t>(value(line.words[first]));
   const uint32_t data = static_cast<uint32_t>(value(line.words[first + 1]));
+  if (has(line, "at")) {
+    if (!blocking) {
+      error("nb write takes no at=");
+      return;
+    }
+    LiteHandle op = write_at(address, data, key(line, "at", 0));
+    if (op && !op->dropped && !bench_->stopped()) check_resp("write " + hex(address), op->resp, line);
+    return;
+  }
   LiteHandle op = bench_->lite.write(address, data, static_cast<unsigned>(key(line, "strb", 0xf)));
   within(line, op, nullptr);
   name(line, op, nullptr);
@@ -340,7 +392,11 @@ void Runner::do_poll(const Line& line) {
 }
 
 void Runner::do_start(const Line& line) {
-  allow(line, {"ch", "clear", "abs", "at", "ro"});
+  allow(line, {"ch", "clear", "abs", "at", "ro", "when"});
+  if (has(line, "when") && has(line, "abs")) {
+    error("start takes abs= or when=, not both");
+    return;
+  }
   const uint32_t command = static_cast<uint32_t>(key(line, "ch", 0) & 0xff) |
                            (key(line, "clear", 0) ? 1u << 9 : 0) |
                            (has(line, "abs") || has(line, "at") ? 1u << 8 : 0) |
@@ -379,11 +435,16 @@ void Runner::do_start(const Line& line) {
     wait_for(low);
   }
 
-  LiteHandle op = bench_->lite.write(start_reg, command);
-  wait_for(op);
+  LiteHandle op;
+  if (has(line, "when")) {
+    op = write_at(start_reg, command, key(line, "when", 0));
+  } else {
+    op = bench_->lite.write(start_reg, command);
+    wait_for(op);
+  }
   bench_->gaps = saved_gaps;
   bench_->backpressure = saved_backpressure;
-  if (op->dropped || bench_->stopped()) return;
+  if (!op || op->dropped || bench_->stopped()) return;
   const int64_t accepted = static_cast<int64_t>(op->accept_time);
   symbols_["accept"] = accepted;
   if (has(line, "abs")) {
@@ -688,7 +749,7 @@ void Runner::do_adc(const Line& line) {
 // shows that its stimulus gives the outcome it was written for. name= keeps
 // the discriminator value for later lines.
 void Runner::do_shot(const Line& line) {
-  allow(line, {"input", "bit", "value", "invalid", "rejected", "last", "wait", "name"});
+  allow(line, {"input", "bit", "value", "invalid", "rejected", "cut", "last", "wait", "name"});
   if (!line.words.empty() && line.words.size() == 2 && line.words[1] == "none") {
     if (!bench_->shots.empty()) error("the model holds an unclaimed result");
     return;
@@ -705,13 +766,15 @@ void Runner::do_shot(const Line& line) {
   const std::string seen = "result input " + std::to_string(shot.input) + " bit " +
                            std::to_string(shot.bit) + " value " + std::to_string(shot.value) +
                            " invalid " + std::to_string(shot.invalid) + " rejected " +
-                           std::to_string(shot.rejected) + " last " +
+                           std::to_string(shot.rejected) + " cut " + std::to_string(shot.cut) +
+                           " last " +
                            std::to_string(bench_->model.time_of_cycle(shot.last_cycle));
   auto differs = [&](const char* name, int64_t actual) {
     return has(line, name) && key(line, name, 0) != actual;
   };
   if (differs("input", shot.input) || differs("bit", shot.bit) || differs("value", shot.value) ||
       differs("invalid", shot.invalid) || differs("rejected", shot.rejected) ||
+      differs("cut", shot.cut) ||
       differs("last", static_cast<int64_t>(bench_->model.time_of_cycle(shot.last_cycle)))) {
     error("model " + seen + " differs from the test");
   }
@@ -747,6 +810,113 @@ void Runner::do_logdrain() {
     if (bench_->stopped() || status->dropped || (status->rdata & 0x1f) == 0) return;
     Line empty;
     do_log(empty);
+  }
+}
+
+// Pops every record and checks that the records of the given source and
+// code plus LOG_DROPS add up to the number of events.
+void Runner::do_logcount(const Line& line) {
+  allow(line, {"events", "src", "code"});
+  int64_t records = 0;
+  for (int count = 0; count < 40 && !bench_->stopped(); ++count) {
+    LiteHandle status = bench_->lite.read(RegErrlogBase + RegLogStatus);
+    wait_for(status);
+    if (bench_->stopped() || status->dropped || (status->rdata & 0x1f) == 0) break;
+    LiteHandle low = bench_->lite.read(RegErrlogBase + RegLogTimeLo, true);
+    LiteHandle high = bench_->lite.read(RegErrlogBase + RegLogTimeHi, true);
+    LiteHandle info = bench_->lite.read(RegErrlogBase + RegLogInfo, true);
+    wait_for(info);
+    if (bench_->stopped() || info->dropped) return;
+    const uint64_t time = (uint64_t{high->rdata & 0xffff} << 32) | low->rdata;
+    const std::string problem = bench_->model.log_resolve(time, info->rdata);
+    if (!problem.empty()) {
+      bench_->fail(problem);
+      return;
+    }
+    const int64_t source = (info->rdata >> 24) & 0xf;
+    const int64_t code = (info->rdata >> 16) & 0xff;
+    if ((!has(line, "src") || source == key(line, "src", 0)) &&
+        (!has(line, "code") || code == key(line, "code", 0))) {
+      ++records;
+    }
+  }
+  const int64_t events = key(line, "events", 0);
+  printf("logcount: %lld records for %lld events\n", static_cast<long long>(records),
+         static_cast<long long>(events));
+  LiteHandle drops = bench_->lite.read(RegErrlogBase + RegLogDrops);
+  wait_for(drops);
+  if (bench_->stopped() || drops->dropped) return;
+  printf("logcount: LOG_DROPS %u\n", drops->rdata);
+  if (records + drops->rdata != events) {
+    error(std::to_string(records) + " records and " + std::to_string(drops->rdata) +
+          " drops for " + std::to_string(events) + " events");
+  }
+}
+
+// capslave [aw= w= b=] [hold=0|1] [error=N] [resp=slverr|decerr], with the
+// error on the Nth burst from now
+void Runner::do_capslave(const Line& line) {
+  allow(line, {"aw", "w", "b", "hold", "error", "resp"});
+  AxiSlave& slave = bench_->capture;
+  slave.aw_ready = static_cast<int>(key(line, "aw", slave.aw_ready));
+  slave.w_ready = static_cast<int>(key(line, "w", slave.w_ready));
+  slave.b_valid = static_cast<int>(key(line, "b", slave.b_valid));
+  slave.hold_b = key(line, "hold", slave.hold_b) != 0;
+  if (has(line, "error")) {
+    const std::string resp = has(line, "resp") ? line.keys.at("resp") : "slverr";
+    slave.errors[slave.bursts_accepted() + static_cast<uint64_t>(key(line, "error", 1))] =
+        resp_value(resp);
+  }
+}
+
+// capture check [written= dropped= skipped= errors=] | consume | bursts N
+void Runner::do_capture(const Line& line) {
+  allow(line, {"written", "dropped", "skipped", "errors", "timeout", "dropped_min"});
+  const std::string verb = line.words.size() > 1 ? line.words[1] : "";
+  const uint32_t block = RegCapBase;
+  if (verb == "check") {
+    const CaptureTotals& totals = bench_->model.capture_totals();
+    printf("capture check: %llu produced, %llu checked, %llu dropped, %llu ahead of a written "
+           "record, %llu error responses\n",
+           static_cast<unsigned long long>(totals.produced),
+           static_cast<unsigned long long>(totals.checked),
+           static_cast<unsigned long long>(totals.dropped),
+           static_cast<unsigned long long>(totals.skipped),
+           static_cast<unsigned long long>(totals.errors));
+    const std::pair<const char*, uint64_t> figures[] = {{"written", totals.checked},
+                                                        {"dropped", totals.dropped},
+                                                        {"skipped", totals.skipped},
+                                                        {"errors", totals.errors}};
+    if (totals.dropped < static_cast<uint64_t>(key(line, "dropped_min", 0))) {
+      error("capture dropped " + std::to_string(totals.dropped) + " records, test expects at least " +
+            std::to_string(key(line, "dropped_min", 0)));
+    }
+    for (const auto& [name, seen] : figures) {
+      if (has(line, name) && static_cast<uint64_t>(key(line, name, 0)) != seen) {
+        error(std::string("capture ") + name + " is " + std::to_string(seen) + ", test expects " +
+              std::to_string(key(line, name, 0)));
+      }
+    }
+  } else if (verb == "consume") {
+    // The host frees everything written so far.
+    LiteHandle wptr = bench_->lite.read(block + RegCapWptr);
+    wait_for(wptr);
+    if (wptr->dropped || bench_->stopped()) return;
+    LiteHandle rptr = bench_->lite.write(block + RegCapRptr, wptr->rdata);
+    wait_for(rptr);
+  } else if (verb == "bursts" && line.words.size() == 3) {
+    const size_t wanted = static_cast<size_t>(value(line.words[2]));
+    const uint64_t limit = bench_->cycle() + static_cast<uint64_t>(key(line, "timeout", 5000));
+    while (bench_->capture.outstanding() < wanted && !bench_->stopped()) {
+      if (bench_->cycle() > limit) {
+        error("capture master has " + std::to_string(bench_->capture.outstanding()) +
+              " bursts outstanding");
+        return;
+      }
+      bench_->step();
+    }
+  } else {
+    error("capture takes check, consume or bursts N");
   }
 }
 
@@ -788,6 +958,179 @@ void Runner::do_settle(const Line& line) {
   bench_->run(static_cast<uint64_t>(key(line, "cycles", 10)));
 }
 
+// =============================================================================
+// Conditioning, statistics and capture
+// =============================================================================
+
+std::vector<int64_t> Runner::list(const Line& line, const std::string& name) {
+  std::vector<int64_t> items;
+  if (!has(line, name)) return items;
+  std::stringstream stream(line.keys.at(name));
+  std::string item;
+  while (std::getline(stream, item, ',')) items.push_back(value(item));
+  return items;
+}
+
+// Coefficient words of one channel, each list written as far as it goes
+// and the rest of its registers cleared
+void Runner::do_coef(const Line& line) {
+  allow(line, {"ch", "qmc", "offset", "fir_i", "fir_q", "iir_d1", "iir_b1", "iir_d2", "iir_b2"});
+  const uint32_t base = RegChannelBase + RegChannelSpan * static_cast<uint32_t>(key(line, "ch", 0));
+  auto pack = [](int64_t low, int64_t high) {
+    return static_cast<uint32_t>(low & 0xffff) | static_cast<uint32_t>(high & 0xffff) << 16;
+  };
+  auto write = [&](uint32_t offset, uint32_t data) {
+    LiteHandle op = bench_->lite.write(base + offset, data);
+    wait_for(op);
+    if (!op->dropped && !bench_->stopped() && op->resp != RespOkay) {
+      error("coefficient write at " + hex(base + offset) + " answered " + std::to_string(op->resp));
+    }
+  };
+  auto pairs = [&](const std::string& name, uint32_t offset, size_t count) {
+    if (!has(line, name)) return;
+    std::vector<int64_t> items = list(line, name);
+    if (items.size() > count) {
+      error(name + " takes at most " + std::to_string(count) + " values");
+      return;
+    }
+    items.resize(count, 0);
+    for (size_t index = 0; index < count; index += 2) {
+      write(offset + 2 * static_cast<uint32_t>(index), pack(items[index], items[index + 1]));
+    }
+  };
+  auto words = [&](const std::string& name, uint32_t offset, uint32_t mask) {
+    if (!has(line, name)) return;
+    std::vector<int64_t> items = list(line, name);
+    if (items.size() > 4) {
+      error(name + " takes at most 4 values");
+      return;
+    }
+    items.resize(4, 0);
+    for (size_t index = 0; index < 4; ++index) {
+      write(offset + 4 * static_cast<uint32_t>(index), static_cast<uint32_t>(items[index]) & mask);
+    }
+  };
+  if (has(line, "qmc") && list(line, "qmc").size() != 4) {
+    error("qmc takes m11,m12,m21,m22");
+    return;
+  }
+  pairs("qmc", RegChQmcI, 4);
+  pairs("offset", RegChOffset, 2);
+  pairs("fir_i", RegChFirI, FirTaps);
+  pairs("fir_q", RegChFirQ, FirTaps);
+  words("iir_d1", RegChIirD1, 0x3fffff);
+  words("iir_b1", RegChIirB1, 0x3fffffff);
+  words("iir_d2", RegChIirD2, 0x3fffff);
+  words("iir_b2", RegChIirB2, 0x3fffffff);
+}
+
+uint32_t Runner::checked_read(uint32_t address, const std::string& what, const Line& line,
+                              const std::string& name) {
+  LiteHandle op = bench_->lite.read(address);
+  wait_for(op);
+  if (op->dropped || bench_->stopped()) return 0;
+  if (has(line, name) && op->rdata != static_cast<uint32_t>(key(line, name, 0))) {
+    error(what + " reads " + std::to_string(static_cast<int32_t>(op->rdata)) + ", test expects " +
+          std::to_string(key(line, name, 0)));
+  }
+  return op->rdata;
+}
+
+// Takes a snapshot of one bit and reads every word of it. The model checks
+// each read, and the keys check the values the test was written for.
+void Runner::do_stats(const Line& line) {
+  allow(line, {"bit", "shots", "ones", "invalids", "sum_i", "sum_q"});
+  const uint32_t base = RegStatsBase;
+  LiteHandle select = bench_->lite.write(base + RegStatsSelect, static_cast<uint32_t>(key(line, "bit", 0)));
+  wait_for(select);
+  checked_read(base + RegStatsShots, "SHOTS", line, "shots");
+  checked_read(base + RegStatsOnes, "ONES", line, "ones");
+  checked_read(base + RegStatsInvalids, "INVALIDS", line, "invalids");
+  for (const auto& [name, low_offset] : {std::pair<std::string, uint32_t>{"sum_i", RegStatsSumILo},
+                                         std::pair<std::string, uint32_t>{"sum_q", RegStatsSumQLo}}) {
+    const uint32_t low = checked_read(base + low_offset, name, Line(), name);
+    const uint32_t high = checked_read(base + low_offset + 4, name, Line(), name);
+    const int64_t total = static_cast<int64_t>(uint64_t{high} << 32 | low);
+    if (has(line, name) && total != key(line, name, 0)) {
+      error("SUM " + name + " reads " + std::to_string(total) + ", test expects " +
+            std::to_string(key(line, name, 0)));
+    }
+  }
+}
+
+void Runner::do_joint(const Line& line) {
+  allow(line, {"c", "counts"});
+  const uint32_t base = RegStatsBase + RegStatsJoint + 16 * static_cast<uint32_t>(key(line, "c", 0));
+  const std::vector<int64_t> counts = list(line, "counts");
+  if (has(line, "counts") && counts.size() != 4) {
+    error("counts takes four values, for (0,0), (0,1), (1,0) and (1,1)");
+    return;
+  }
+  for (uint32_t index = 0; index < 4; ++index) {
+    LiteHandle op = bench_->lite.read(base + 4 * index);
+    wait_for(op);
+    if (op->dropped || bench_->stopped()) return;
+    if (!counts.empty() && op->rdata != static_cast<uint32_t>(counts[index])) {
+      error("joint count " + std::to_string(index) + " of correlator " +
+            std::to_string(key(line, "c", 0)) + " reads " + std::to_string(op->rdata) +
+            ", test expects " + std::to_string(counts[index]));
+    }
+  }
+}
+
+// DAC samples of the channels in a mask over the next cycles, as an .npy
+// array of int16 with shape (samples, channels, 2)
+void Runner::do_dac_capture(const Line& line) {
+  allow(line, {"ch", "cycles", "file"});
+  const unsigned mask = static_cast<unsigned>(key(line, "ch", 1)) & 0xff;
+  const uint64_t cycles = static_cast<uint64_t>(key(line, "cycles", 1));
+  const std::string path = has(line, "file") ? line.keys.at("file") : "";
+  if (path.empty() || mask == 0) {
+    error("capture takes ch= and file=");
+    return;
+  }
+  std::vector<int> channels;
+  for (int channel = 0; channel < NumChannels; ++channel) {
+    if ((mask >> channel) & 1) channels.push_back(channel);
+  }
+  std::vector<int16_t> data;
+  data.reserve(static_cast<size_t>(cycles) * Lanes * channels.size() * 2);
+  const uint64_t first = bench_->cycle();
+  for (uint64_t cycle = first; cycle < first + cycles && !bench_->stopped(); ++cycle) {
+    bench_->step();
+    for (int lane = 0; lane < Lanes; ++lane) {
+      for (int channel : channels) {
+        int16_t i = 0;
+        int16_t q = 0;
+        if (!bench_->dut_sample(channel, 4 * cycle + static_cast<uint64_t>(lane), &i, &q)) {
+          error("DAC sample no longer held");
+          return;
+        }
+        data.push_back(i);
+        data.push_back(q);
+      }
+    }
+  }
+  if (bench_->stopped()) return;
+
+  std::string header = "{'descr': '<i2', 'fortran_order': False, 'shape': (" +
+                       std::to_string(cycles * Lanes) + ", " + std::to_string(channels.size()) +
+                       ", 2), }";
+  header.append((64 - (10 + header.size() + 1) % 64) % 64, ' ');
+  header.push_back('\n');
+  std::ofstream file(path, std::ios::binary);
+  const char magic[] = {'\x93', 'N', 'U', 'M', 'P', 'Y', 1, 0};
+  file.write(magic, sizeof magic);
+  const char length[] = {static_cast<char>(header.size() & 0xff), static_cast<char>(header.size() >> 8)};
+  file.write(length, 2);
+  file.write(header.data(), static_cast<std::streamsize>(header.size()));
+  for (int16_t value : data) {
+    const char bytes[] = {static_cast<char>(value & 0xff), static_cast<char>((value >> 8) & 0xff)};
+    file.write(bytes, 2);
+  }
+  if (!file) error("capture file " + path + " could not be written");
+}
+
 void Runner::command(const Line& line, size_t* index, const std::vector<Line>& lines) {
   const std::string verb = line.words.empty() ? "" : line.words[0];
   const bool nb = verb == "nb";
@@ -810,9 +1153,9 @@ void Runner::command(const Line& line, size_t* index, const std::vector<Line>& l
     bench_->backpressure = key(line, "backpressure", bench_->backpressure) != 0;
     bench_->check_capture_ready = key(line, "capture_ready", bench_->check_capture_ready) != 0;
   } else if (verb == "reset") {
-    allow(line, {"cycles"});
+    allow(line, {"cycles", "tail"});
     bench_->reset(static_cast<int>(key(line, "cycles", 8)));
-    bench_->run(static_cast<uint64_t>(key(line, "cycles", 8)) + 1);
+    bench_->run(static_cast<uint64_t>(key(line, "cycles", 8) + key(line, "tail", 1)));
   } else if (verb == "wait") {
     bench_->run(static_cast<uint64_t>(value(line.words.at(1))));
   } else if (verb == "until") {
@@ -830,11 +1173,18 @@ void Runner::command(const Line& line, size_t* index, const std::vector<Line>& l
   } else if (verb == "start") {
     do_start(line);
   } else if (verb == "stop" || verb == "arm" || verb == "disarm") {
-    allow(line, {"ch"});
+    allow(line, {"ch", "at"});
     const unsigned bit = verb == "stop" ? 1 : (verb == "arm" ? 2 : 4);
-    LiteHandle op = bench_->lite.write(
-        RegChannelBase + RegChannelSpan * static_cast<uint32_t>(key(line, "ch", 0)) + RegChCmd, bit);
-    wait_for(op);
+    const uint32_t address =
+        RegChannelBase + RegChannelSpan * static_cast<uint32_t>(key(line, "ch", 0)) + RegChCmd;
+    LiteHandle op;
+    if (has(line, "at")) {
+      op = write_at(address, bit, key(line, "at", 0));
+    } else {
+      op = bench_->lite.write(address, bit);
+      wait_for(op);
+    }
+    if (!op) return;
     symbols_["accept"] = static_cast<int64_t>(op->accept_time);
   } else if (verb == "state") {
     do_state(line);
@@ -877,6 +1227,17 @@ void Runner::command(const Line& line, size_t* index, const std::vector<Line>& l
     do_align(line);
   } else if (verb == "logdrain") {
     do_logdrain();
+  } else if (verb == "logcount") {
+    do_logcount(line);
+  } else if (verb == "capslave") {
+    do_capslave(line);
+  } else if (verb == "capture") {
+    // The capture engine commands name a step, the DAC sample capture only keys.
+    if (line.words.size() > 1) {
+      do_capture(line);
+    } else {
+      do_dac_capture(line);
+    }
   } else if (verb == "adc") {
     do_adc(line);
   } else if (verb == "shot") {
@@ -885,6 +1246,14 @@ void Runner::command(const Line& line, size_t* index, const std::vector<Line>& l
     do_armrace(line);
   } else if (verb == "settle") {
     do_settle(line);
+  } else if (verb == "coef") {
+    do_coef(line);
+  } else if (verb == "stats") {
+    do_stats(line);
+  } else if (verb == "joint") {
+    do_joint(line);
+  } else if (verb == "timing") {
+    printf("coefficient timing: %s\n", bench_->model.chain_timing().c_str());
   } else if (verb == "print") {
     printf("%s\n", line.text.c_str());
   } else {

@@ -5,6 +5,7 @@
 #include "kq_model.h"
 
 #include <algorithm>
+#include <cctype>
 #include <cstdio>
 
 #include "kq_dsp.h"
@@ -14,6 +15,7 @@ namespace kq {
 namespace {
 
 constexpr size_t HistorySamples = 4096;
+constexpr uint64_t ChainDepth = 17;
 
 }  // namespace
 
@@ -59,6 +61,38 @@ std::string Model::describe(int channel) const {
            state.amp, state.frame, state.on ? 1 : 0, state.mode, state.skew, state.bank,
            state.armed ? 1 : 0);
   return text;
+}
+
+// =============================================================================
+// Cover counters
+// =============================================================================
+
+namespace {
+
+std::string lower(const char* text) {
+  std::string result;
+  for (; *text != '\0'; ++text) {
+    result += static_cast<char>(std::tolower(static_cast<unsigned char>(*text)));
+  }
+  return result;
+}
+
+bool conditional_pulse(uint64_t word) {
+  const unsigned opcode = static_cast<unsigned>(field(word, 63, 60));
+  const unsigned cond = static_cast<unsigned>(field(word, 56, 55));
+  return opcode >= OpSta && opcode <= OpStap && (cond == 1 || cond == 2);
+}
+
+}  // namespace
+
+void Model::cover_issue(uint64_t word, const char* mode) {
+  std::string name = "op_" + lower(opcode_name(static_cast<unsigned>(field(word, 63, 60))));
+  if (*mode != '\0') name += std::string("_") + mode;
+  cover(name);
+}
+
+void Model::cover_code(const char* prefix, unsigned code) {
+  cover(prefix + lower(error_name(code)));
 }
 
 // =============================================================================
@@ -118,7 +152,10 @@ void Model::reset_state() {
   }
   for (uint32_t& add : glitch_add_) add = 0;
   irq_ = false;
+  chain_.reset(cycle_);
+  stats_.reset();
   readout_reset_state();
+  capture_reset_state();
 }
 
 // =============================================================================
@@ -147,6 +184,7 @@ void Model::begin_cycle() {
   irq_status_ |= irq_status_set_;
   irq_status_set_ = 0;
   log_advance();
+  capture_begin();
 
   // drain completions
   for (Channel& state : channels_) {
@@ -158,6 +196,7 @@ void Model::begin_cycle() {
   }
 
   // register writes taking effect
+  default_before_ = default_bits_;
   std::vector<PendingWrite> due;
   for (auto write = pending_writes_.begin(); write != pending_writes_.end();) {
     if (write->effect_cycle == cycle_) {
@@ -172,19 +211,32 @@ void Model::begin_cycle() {
   // run control, with conditionals decided once the RDOs of the cycle have
   // set their pending flags and the results of the cycle are delivered
   for (int channel = 0; channel < NumChannels; ++channel) channel_issue(channel);
-  readout_issue();
+  rdo_arbitrate();
+  rdo_start();
+  readout_early_ends();
   readout_clear();
+  results_written();
   deliver_results();
   for (int channel = 0; channel < NumChannels; ++channel) decide(channel);
   apply_rules();
   for (int channel = 0; channel < NumChannels; ++channel) resolve_sync(channel);
   resolve_barriers();
   resolve_stops();
+  barrier_halts();
+  rdo_announce();
 
   // datapath
   for (int channel = 0; channel < NumChannels; ++channel) compute_samples(channel);
   compute_outputs();
   record_locks();
+
+  StartView view{cycle_, 0, 0};
+  for (int channel = 0; channel < NumChannels; ++channel) view.busy |= busy(channel) ? 1u << channel : 0;
+  for (int input = 0; input < NumInputs; ++input) {
+    view.windows |= inputs_[input].window.active ? 1u << input : 0;
+  }
+  start_views_.push_back(view);
+  if (start_views_.size() > 4) start_views_.pop_front();
 
   // register reads sampled in this cycle
   for (auto read = pending_reads_.begin(); read != pending_reads_.end();) {
@@ -228,6 +280,7 @@ void Model::end_cycle(bool rst_n, unsigned trig) {
       }
     } else if (state.count > 0) {
       // A glitch is logged in the cycle the level returns.
+      if (state.count + 1 == width) cover("trigger_glitch_one_short");
       ++glitch_add_[trigger];
       log_event(SrcTrigger, ErrTriggerGlitch, static_cast<unsigned>(trigger));
       state.count = 0;
@@ -240,7 +293,13 @@ void Model::end_cycle(bool rst_n, unsigned trig) {
 
   // frames advance in every cycle
   for (Channel& state : channels_) {
-    for (Frame& frame : state.frames) frame.acc += 4 * frame.inc;
+    for (int index = 0; index < NumFrames; ++index) {
+      Frame& frame = state.frames[index];
+      if (uint64_t{frame.acc} + 4 * uint64_t{frame.inc} > 0xffffffffu) {
+        state.frame_wrapped[index] = true;
+      }
+      frame.acc += 4 * frame.inc;
+    }
   }
 
   ++cycle_;
@@ -259,6 +318,7 @@ void Model::finish(int channel, unsigned final_state) {
   state.final_state = final_state;
   state.drain_end = cycle_ + LDrain;
   state.wait = WaitNone;
+  state.bar_halting = false;
 }
 
 void Model::halt(int channel, unsigned code, unsigned address, unsigned detail) {
@@ -271,6 +331,8 @@ void Model::halt(int channel, unsigned code, unsigned address, unsigned detail) 
   state.pc_reg = address & (ProgDepth - 1);
   state.ended_bad = true;
   log_event(static_cast<unsigned>(channel), code, detail);
+  rdo_cut(channel);
+  cover_code("halt_", code);
 }
 
 bool Model::start_command(uint32_t command) {
@@ -279,12 +341,16 @@ bool Model::start_command(uint32_t command) {
   const bool clear = (command >> 9) & 1;
   const uint64_t accept_cycle = cycle_ - LReg;
 
-  // A busy channel is reported ahead of a time that is too near.
-  bool any_busy = false;
-  for (int channel = 0; channel < NumChannels; ++channel) {
-    if (((mask >> channel) & 1) && busy(channel)) any_busy = true;
+  // Busy channels and windows are judged in C + 1. A busy channel is
+  // reported ahead of a time that is too near.
+  StartView view{cycle_, 0, 0};
+  for (const StartView& earlier : start_views_) {
+    if (earlier.cycle == accept_cycle + 1) view = earlier;
   }
-  if (any_busy) {
+  if (view.cycle != accept_cycle + 1) {
+    errors_.push_back("START judged in a cycle the model has no record of");
+  }
+  if ((view.busy & mask) != 0) {
     log_event(SrcTimebase, ErrStartBusy, mask);
     return false;
   }
@@ -301,12 +367,11 @@ bool Model::start_command(uint32_t command) {
     delay = difference;
   }
 
+  // A window counts as scheduled from its RDO's start cycle.
   const unsigned ro_clear = (command >> 12) & 3;
-  for (int input = 0; input < NumInputs; ++input) {
-    if (((ro_clear >> input) & 1) && inputs_[input].window.active) {
-      log_event(SrcTimebase, ErrStartRoClear, mask);
-      return false;
-    }
+  if ((ro_clear & view.windows) != 0) {
+    log_event(SrcTimebase, ErrStartRoClear, mask);
+    return false;
   }
   if (ro_clear != 0) ro_clears_.emplace_back(accept_cycle + delay, ro_clear);
 
@@ -358,21 +423,15 @@ void Model::channel_issue(int channel) {
   execute(channel, prog_[channel][state.bank][state.pc]);
 }
 
-void Model::execute(int channel, uint64_t word) {
-  Channel& state = channels_[channel];
+// Checks of an instruction, in the order of the specification. The first
+// failing check gives the code.
+unsigned Model::legality(int channel, uint64_t word, bool report) {
   const unsigned opcode = static_cast<unsigned>(field(word, 63, 60));
   const unsigned cond = static_cast<unsigned>(field(word, 56, 55));
   const unsigned bit = static_cast<unsigned>(field(word, 54, 50));
   const unsigned env = static_cast<unsigned>(field(word, 49, 44));
   const bool pulse = opcode >= OpSta && opcode <= OpStap;
-  const unsigned address = state.pc;
-  if (trace_) {
-    notes_.push_back("ch" + std::to_string(channel) + " time " + std::to_string(time_) +
-                     " bank " + std::to_string(state.bank) + " pc " + std::to_string(address) +
-                     ": " + disassemble(word));
-  }
 
-  // legality, in the order of the checks
   unsigned code = ErrNone;
   if (opcode < OpSta || opcode > OpEnd) code = ErrIllegalOpcode;
 
@@ -421,7 +480,7 @@ void Model::execute(int channel, uint64_t word) {
 
   if (code == ErrNone && (pulse || opcode == OpRdo) && env != 0) {
     const Descriptor entry = descriptor(env);
-    if (env <= env_count_ && (known_[MemDescBase / 8 + env] & 0x1f) != 0x1f) {
+    if (report && env <= env_count_ && (known_[MemDescBase / 8 + env] & 0x1f) != 0x1f) {
       errors_.push_back("channel " + std::to_string(channel) + " checks descriptor " +
                         std::to_string(env) + ", which holds no known value");
     }
@@ -435,6 +494,22 @@ void Model::execute(int channel, uint64_t word) {
     code = ErrShortEnd;
   }
 
+  return code;
+}
+
+void Model::execute(int channel, uint64_t word) {
+  Channel& state = channels_[channel];
+  const unsigned opcode = static_cast<unsigned>(field(word, 63, 60));
+  const unsigned cond = static_cast<unsigned>(field(word, 56, 55));
+  const bool pulse = opcode >= OpSta && opcode <= OpStap;
+  const unsigned address = state.pc;
+  if (trace_) {
+    notes_.push_back("ch" + std::to_string(channel) + " time " + std::to_string(time_) +
+                     " bank " + std::to_string(state.bank) + " pc " + std::to_string(address) +
+                     ": " + disassemble(word));
+  }
+
+  const unsigned code = legality(channel, word, true);
   if (code != ErrNone) {
     halt(channel, code, address, address);
     return;
@@ -453,6 +528,8 @@ void Model::execute(int channel, uint64_t word) {
       const uint64_t duration = opcode == OpRdo ? field(word, 31, 0) : field(word, 43, 28);
       state.next_start = now + duration;
       ++state.pc;
+      if (pulse && cond == 0) cover_issue(word, "always");
+      if (opcode == OpRdo) cover_issue(word, "");
       if (pulse && cond != 0) {
         state.deferred = true;
         state.deferred_word = word;
@@ -460,24 +537,28 @@ void Model::execute(int channel, uint64_t word) {
         return;
       }
       if (opcode == OpRdo) {
-        RdoRequest& request = rdo_requests_[channel];
-        request.valid = true;
-        request.input = static_cast<unsigned>(field(word, 43, 43));
-        request.bit = bit;
-        request.set = static_cast<unsigned>(field(word, 42, 41));
-        request.window = duration;
+        bool announced = false;
+        for (const RdoEntry& entry : rdo_entries_) {
+          announced |= entry.channel == channel && entry.start == now;
+        }
+        if (!announced) {
+          errors_.push_back("channel " + std::to_string(channel) + " starts an RDO at instruction " +
+                            std::to_string(address) + " that the model did not announce");
+        }
       }
       execute_pulse(channel, word);
       return;
     }
 
     case OpWait:
+      cover_issue(word, "");
       state.next_start = now + field(word, 43, 0);
       ++state.pc;
       return;
 
     case OpSync:
     case OpBar: {
+      cover_issue(word, "");
       const uint64_t timeout = field(word, 31, 0);
       state.wait = opcode == OpSync ? WaitSync : WaitBar;
       state.wait_start = now;
@@ -490,6 +571,7 @@ void Model::execute(int channel, uint64_t word) {
     }
 
     case OpEnd:
+      cover_issue(word, state.armed ? "swap" : "done");
       if (!state.armed) {
         finish(channel, ChDone);
         return;
@@ -504,6 +586,7 @@ void Model::execute(int channel, uint64_t word) {
       state.arm_waits.clear();
       state.next_start = now + field(word, 43, 28);
       state.pc = 0;
+      if (conditional_pulse(prog_[channel][state.bank][0])) cover("swap_cond_waiting");
       return;
 
     default:
@@ -520,6 +603,13 @@ void Model::execute_pulse(int channel, uint64_t word) {
 
   const unsigned frame = static_cast<unsigned>(field(word, 58, 57));
   Frame& target = state.frames[frame];
+
+  // mid-pulse frequency change on a wrapping frame
+  if (opcode == OpStf && state.on && frame == state.frame && state.frame_wrapped[frame]) {
+    cover("freq_change_on_wrap");
+  }
+  for (bool& wrapped : state.frame_wrapped) wrapped = false;
+
   state.frame = frame;
   if (opcode == OpSta) state.amp = static_cast<int32_t>(sign_extend(field(word, 15, 0), 16));
   if (opcode == OpStf) target.inc = static_cast<uint32_t>(field(word, 27, 0) << 4);
@@ -537,6 +627,9 @@ void Model::execute_pulse(int channel, uint64_t word) {
     return;
   }
   state.on = true;
+  if (!chain_.identity(channel)) {
+    cover(state.mode == 0 ? "rf_pulse_conditioned" : "dc_pulse_conditioned");
+  }
   state.env_flat = env == 0;
   if (env != 0) state.env = descriptor(env);
   if (env != 0 && !envelope_known(state.env)) {
@@ -560,19 +653,21 @@ void Model::resolve_sync(int channel) {
 }
 
 void Model::resolve_barriers() {
+  // A channel whose halt is decided no longer counts as an arrival.
   auto waiting = [&](int channel, unsigned mask) {
     const Channel& state = channels_[channel];
     return state.state == ChRunning && state.wait == WaitBar && state.bar_mask == mask &&
-           !state.stopping;
+           !state.stopping && !state.bar_halting;
   };
 
-  // A member counts as halted or stopped from the cycle its run ended that
-  // way until its next START, judged at the end of the previous cycle.
-  bool bad_before[NumChannels];
+  // decided halts taking effect
   for (int channel = 0; channel < NumChannels; ++channel) {
-    const Channel& state = channels_[channel];
-    bad_before[channel] = state.ended_bad && !(state.state == ChDraining &&
-                                               state.drain_end == cycle_ + LDrain);
+    Channel& state = channels_[channel];
+    if (!state.bar_halting || cycle_ != state.bar_halt_cycle) continue;
+    state.bar_halting = false;
+    if (state.state == ChRunning && state.wait == WaitBar) {
+      halt(channel, state.bar_halt_code, state.wait_addr, state.wait_addr);
+    }
   }
 
   bool complete[NumChannels] = {};
@@ -585,29 +680,35 @@ void Model::resolve_barriers() {
     }
     complete[channel] = all;
   }
+  for (int channel = 0; channel < NumChannels; ++channel) {
+    if (!complete[channel]) continue;
+    Channel& state = channels_[channel];
+    state.wait = WaitNone;
+    state.next_start = cycle_ + LBar;
+  }
+}
 
-  // Completion wins over a timeout in the same cycle.
+// Runs after the stops of the cycle, because a member counts as halted or
+// stopped from the cycle it ends in. Completion in the timeout cycle has
+// already released its members.
+void Model::barrier_halts() {
   for (int channel = 0; channel < NumChannels; ++channel) {
     Channel& state = channels_[channel];
-    if (complete[channel]) {
-      state.wait = WaitNone;
-      state.next_start = cycle_ + LBar;
-      continue;
-    }
-    if (state.state != ChRunning || state.wait != WaitBar) continue;
-    if (cycle_ == state.wait_deadline) {
-      halt(channel, ErrBarTimeout, state.wait_addr, state.wait_addr);
-      continue;
-    }
+    if (state.state != ChRunning || state.wait != WaitBar || state.bar_halting) continue;
     bool member_bad = false;
     for (int member = 0; member < NumChannels; ++member) {
-      if (member != channel && ((state.bar_mask >> member) & 1) && bad_before[member]) {
+      if (member != channel && ((state.bar_mask >> member) & 1) && channels_[member].ended_bad) {
         member_bad = true;
       }
     }
-    if (member_bad && cycle_ > state.wait_start) {
-      halt(channel, ErrBarMemberHalted, state.wait_addr, state.wait_addr);
+    if (member_bad) {
+      state.bar_halting = true;
+      state.bar_halt_code = ErrBarMemberHalted;
+    } else if (cycle_ == state.wait_deadline) {
+      state.bar_halting = true;
+      state.bar_halt_code = ErrBarTimeout;
     }
+    state.bar_halt_cycle = cycle_ + BarHaltDelay;
   }
 }
 
@@ -619,8 +720,11 @@ void Model::resolve_stops() {
     const bool halted_now = state.state == ChDraining && state.final_state == ChHalted &&
                             state.drain_end == cycle_ + LDrain;
     if (halted_now) continue;
+    if (state.state == ChPrimed) cover("stop_primed");
+    if (state.state == ChRunning) cover("stop_running");
     if (state.state == ChPrimed || state.state == ChRunning) {
       finish(channel, ChStopped);
+      rdo_cut(channel);
     } else if (state.state == ChDraining) {
       // A stop during the drain keeps the drain and reports STOPPED unless
       // the run halted.
@@ -680,28 +784,66 @@ void Model::compute_samples(int channel) {
   if (!running || !state.on) state.level = 0;
 }
 
+// Stages 10 to 17 run ChainDepth cycles behind the samples, when every
+// coefficient they use is settled. Clips on which the open timing readings
+// differ reach the counters once the DAC samples settle the readings, so a
+// CLIP read in between may be short.
+void Model::condition(int channel) {
+  if (cycle_ < ChainDepth) return;
+  const Channel& state = channels_[channel];
+  const uint64_t sample_cycle = cycle_ - ChainDepth;
+  ChainInput input[Lanes];
+  for (int lane = 0; lane < Lanes; ++lane) {
+    const Sample& sample = state.history[(4 * sample_cycle + lane) % HistorySamples];
+    input[lane] = {sample.i, sample.q, sample.masked};
+  }
+  chain_.process(channel, sample_cycle, input, state.mode);
+  uint32_t clip_i = 0;
+  uint32_t clip_q = 0;
+  chain_.take_clips(channel, &clip_i, &clip_q);
+  clip_i_add_[channel] += clip_i;
+  clip_q_add_[channel] += clip_q;
+}
+
+void Model::output_samples(size_t reading, int channel, int32_t i[Lanes], int32_t q[Lanes]) const {
+  const Channel& state = channels_[channel];
+  for (int lane = 0; lane < Lanes; ++lane) {
+    const int64_t source =
+        4 * (static_cast<int64_t>(cycle_) - LOut) + lane - static_cast<int64_t>(state.skew);
+    i[lane] = 0;
+    q[lane] = 0;
+    if (source >= static_cast<int64_t>(state.history_from)) {
+      chain_.output(reading, channel, static_cast<uint64_t>(source), &i[lane], &q[lane]);
+    }
+  }
+}
+
 void Model::compute_outputs() {
   for (int channel = 0; channel < NumChannels; ++channel) {
-    Channel& state = channels_[channel];
-    for (int lane = 0; lane < Lanes; ++lane) {
-      const int64_t source =
-          4 * (static_cast<int64_t>(cycle_) - LOut) + lane - static_cast<int64_t>(state.skew);
-      // The matrix, FIR and IIR are not built, so the samples reach the final
-      // saturation within 16 bits and the clip counters cannot count.
-      int32_t i = 0;
-      int32_t q = 0;
-      if (source >= static_cast<int64_t>(state.history_from)) {
-        const Sample& sample = state.history[static_cast<uint64_t>(source) % HistorySamples];
-        if (!sample.masked) {
-          i = sat16(sample.i);
-          q = sat16(sample.q);
-          if (i != sample.i) ++clip_i_add_[channel];
-          if (q != sample.q) ++clip_q_add_[channel];
-        }
+    condition(channel);
+    output_samples(0, channel, dac_i_[channel], dac_q_[channel]);
+  }
+  for (const std::string& problem : chain_.take_errors()) errors_.push_back(problem);
+}
+
+void Model::match_outputs(const int16_t dut_i[NumChannels][Lanes],
+                          const int16_t dut_q[NumChannels][Lanes]) {
+  const size_t count = chain_.readings();
+  if (count < 2) return;
+  std::vector<bool> matching(count, true);
+  for (size_t reading = 0; reading < count; ++reading) {
+    for (int channel = 0; channel < NumChannels; ++channel) {
+      int32_t i[Lanes];
+      int32_t q[Lanes];
+      output_samples(reading, channel, i, q);
+      for (int lane = 0; lane < Lanes; ++lane) {
+        if (i[lane] != dut_i[channel][lane] || q[lane] != dut_q[channel][lane]) matching[reading] = false;
       }
-      dac_i_[channel][lane] = i;
-      dac_q_[channel][lane] = q;
     }
+  }
+  chain_.keep(matching);
+  for (int channel = 0; channel < NumChannels; ++channel) {
+    output_samples(0, channel, dac_i_[channel], dac_q_[channel]);
   }
 }
 

@@ -12,7 +12,11 @@
 #include <string>
 #include <vector>
 
+#include "kq_cover.h"
 #include "kq_isa.h"
+#include "kq_model_capture.h"
+#include "kq_model_cond.h"
+#include "kq_model_stats.h"
 
 namespace kq {
 
@@ -28,6 +32,7 @@ struct RegResult {
   bool alt_valid = false;      // alt_data is also correct
   uint32_t alt_data = 0;
   bool log_probe = false;      // LOG_INFO pop, matched with log_resolve()
+  std::vector<uint32_t> choices;  // further values that are also correct
 };
 
 struct LogRecord {
@@ -37,6 +42,7 @@ struct LogRecord {
   unsigned code = 0;
   unsigned alt_code = 0;  // a second code that is also correct, 0 for none
   unsigned detail = 0;
+  unsigned lane = 0;
 };
 
 // One result as handed to the outcome register
@@ -48,6 +54,7 @@ struct ShotRecord {
   bool value;
   bool invalid;
   bool rejected;
+  bool cut;  // cancelled by a halt, stop or readout reset
   int64_t sum_i;
   int64_t sum_q;
   int64_t decision;  // rounded discriminator value, or the filtered peak for charge sensing
@@ -82,6 +89,7 @@ struct FeedbackCounts {
   uint64_t rule_steps = 0;
   uint64_t stale = 0;
   uint64_t rejected = 0;
+  uint64_t cut = 0;
 };
 
 // =============================================================================
@@ -106,6 +114,11 @@ class Model {
   // Outputs of the current cycle
   int32_t dac_i(int channel, int lane) const { return dac_i_[channel][lane]; }
   int32_t dac_q(int channel, int lane) const { return dac_q_[channel][lane]; }
+
+  // Settles the open readings of the conditioning timing against the DUT's
+  // DAC samples of the current cycle.
+  void match_outputs(const int16_t dut_i[NumChannels][Lanes], const int16_t dut_q[NumChannels][Lanes]);
+  std::string chain_timing() const { return chain_.timing(); }
   bool irq() const { return irq_; }
 
   // AXI4-Lite, accepted in the current cycle. A result is ready once decided.
@@ -121,6 +134,16 @@ class Model {
   int mem_ar(uint32_t address, unsigned length, unsigned size, unsigned burst);
   MemCheck mem_r(int handle, unsigned beat, unsigned dut_resp, uint64_t dut_data);
 
+  // AXI4 capture master, handshakes of the current cycle
+  int capture_aw(uint64_t address, unsigned length);
+  void capture_w(int handle, const uint64_t data[2], unsigned strobe);
+  void capture_b(int handle, unsigned resp);
+  void capture_port(bool busy, bool new_address);
+  const CaptureTotals& capture_totals() const { return capture_.totals; }
+  unsigned capture_ctrl() const { return capture_.ctrl; }
+  uint64_t capture_ring_base() const { return capture_.base; }
+  uint64_t capture_ring_bytes() const { return uint64_t{1} << capture_.size_log2; }
+
   // Introspection
   unsigned state(int channel) const { return channels_[channel].state; }
   bool busy(int channel) const;
@@ -128,10 +151,13 @@ class Model {
   std::vector<PulseRecord> take_pulses();
   std::vector<ShotRecord> take_shots();
   const FeedbackCounts& feedback_counts() const { return counts_; }
+  bool rdo_in_flight(int channel) const;
+  bool window_active(int input) const { return inputs_[input].window.active; }
   uint64_t time_of_cycle(uint64_t cycle) const { return time_at(cycle); }
   std::vector<std::string> take_errors();
   std::vector<std::string> take_notes();
   void set_trace(bool trace) { trace_ = trace; }
+  void set_covering(bool covering) { covering_ = covering; }
   size_t log_count() const { return log_fifo_.size() - pending_pops_; }
   uint64_t cycle_at_time(uint64_t time) const;
   std::string describe(int channel) const;
@@ -192,6 +218,11 @@ class Model {
     unsigned sync_trigger = 0;
     unsigned bar_mask = 0;
 
+    // barrier halt decided, taking effect BarHaltDelay cycles later
+    bool bar_halting = false;
+    uint64_t bar_halt_cycle = 0;
+    unsigned bar_halt_code = 0;
+
     // run context
     int32_t amp = 0;
     unsigned frame = 0;
@@ -215,6 +246,9 @@ class Model {
     // sample history, indexed by 4 * cycle + lane
     std::vector<Sample> history;
     uint64_t history_from = 0;
+
+    // frames whose accumulator wrapped since the last pulse started
+    bool frame_wrapped[NumFrames] = {};
   };
 
   // readout input and its window
@@ -245,6 +279,8 @@ class Model {
     bool blip = false;
     int64_t peak = 0;
     bool unknown = false;  // read a weight that holds no known value
+    int channel = -1;
+    uint64_t end_at = ~uint64_t{0};  // cycle a cut ends the window early
   };
 
   struct Input {
@@ -268,6 +304,7 @@ class Model {
     bool pending = false;
     bool unknown = false;  // value and invalid flag come from unknown weights
     uint64_t tag = 0;
+    uint64_t deliver_cycle = 0;
   };
 
   struct Result {
@@ -278,6 +315,41 @@ class Model {
     bool value;
     bool invalid;
     bool unknown;
+    bool sums_known;
+    int64_t sum_i;
+    int64_t sum_q;
+    int input;
+    bool stale;
+    bool quiet;  // a rejection's write, dropped without a log when overtaken
+  };
+
+  // RDO from its announcement to its start cycle
+  enum Cancel { CancelNone, CancelCut, CancelReset };
+
+  struct RdoEntry {
+    int channel = 0;
+    uint64_t announce = 0;
+    uint64_t start = 0;
+    unsigned input = 0;
+    unsigned bit = 0;
+    unsigned set = 0;
+    uint64_t window = 0;
+    bool arbitrated = false;
+    bool owner = false;
+    unsigned code = ErrNone;  // rejection
+    uint64_t tag = 0;
+    Cancel cancel = CancelNone;
+    uint64_t cut_cycle = 0;
+    uint64_t end_at = ~uint64_t{0};
+  };
+
+  // Cycles in which an accepted RDO keeps its input busy, for arbitrations
+  // before free_from
+  struct BusySpan {
+    uint64_t from;
+    uint64_t to;
+    uint64_t free_from;
+    uint64_t tag;
   };
 
   struct Trigger {
@@ -352,6 +424,7 @@ class Model {
   void execute(int channel, uint64_t word);
   void resolve_sync(int channel);
   void resolve_barriers();
+  void barrier_halts();
   void resolve_stops();
   void compute_samples(int channel);
   void execute_pulse(int channel, uint64_t word);
@@ -359,8 +432,19 @@ class Model {
   // readout and measurement
   void readout_reset_state();
   void readout_clear();
-  void readout_issue();
   void readout_end();
+
+  // RDO announcement, arbitration and cancellation
+  unsigned legality(int channel, uint64_t word, bool report);
+  bool word_ahead(int channel, uint64_t start, uint64_t* word);
+  void rdo_announce();
+  void rdo_arbitrate();
+  void rdo_start();
+  void rdo_cut(int channel);
+  void readout_reset(int input);
+  void readout_early_ends();
+  void results_written();
+  void end_window(int input, unsigned source, unsigned lane);
   void readout_sample(int input, int lane, int16_t sample);
   void readout_finish(int input);
   void deliver_results();
@@ -370,10 +454,13 @@ class Model {
   uint32_t readout_read(uint32_t address, RegResult* result);
   void readout_views(uint32_t views[4], uint32_t status[NumInputs]) const;
   bool readout_mapped(uint32_t address) const;
-  void post_result(unsigned bit, uint64_t tag, uint64_t write_cycle, bool value, bool invalid,
-                   bool unknown = false);
+  void post_result(int input, unsigned bit, uint64_t tag, uint64_t write_cycle, bool value,
+                   bool invalid, bool unknown = false, bool sums_known = false,
+                   int64_t sum_i = 0, int64_t sum_q = 0);
   uint32_t unknown_bits() const;
   void compute_outputs();
+  void condition(int channel);
+  void output_samples(size_t reading, int channel, int32_t i[Lanes], int32_t q[Lanes]) const;
   void record_locks();
   uint32_t status_word(int channel) const;
   uint32_t summary_word() const;
@@ -385,7 +472,13 @@ class Model {
   void log_event(unsigned source, unsigned code, unsigned detail) {
     log_event(source, code, detail, time_, time_);
   }
+  void log_lane_event(unsigned lane, unsigned source, unsigned code, unsigned detail);
   uint64_t time_at(uint64_t cycle) const { return (time_ + cycle - cycle_) & TimeMask; }
+  void cover(const std::string& name) {
+    if (covering_) kq::cover(name);
+  }
+  void cover_issue(uint64_t word, const char* mode);
+  void cover_code(const char* prefix, unsigned code);
 
   // memory
   enum Region { RegionNone, RegionProg, RegionEnv, RegionDesc, RegionWeight };
@@ -402,6 +495,24 @@ class Model {
   void prune_landed();
   void forget(uint32_t address, unsigned strobe);
   bool envelope_known(const Descriptor& entry) const;
+
+  // capture
+  void capture_reset_state();
+  void capture_begin();
+  void capture_raw_cycle(int input);
+  void capture_raw_cut(int input);
+  void capture_result(int input, const Window& window, uint64_t write_cycle, bool value,
+                      bool invalid, CaptureMatch match);
+  void capture_emit(unsigned stream, CaptureRecord record);
+  void capture_slot_done();
+  void capture_resolve(unsigned stream, size_t count, bool inferred);
+  void capture_stop(const std::string& why);
+  void capture_judge_drops();
+  bool capture_idle() const;
+  bool capture_busy() const;
+  bool capture_write(uint32_t address, uint32_t data, RegResult* result);
+  uint32_t capture_read(uint32_t address, RegResult* result);
+  unsigned capture_irq_unknown() const;
 
   // ---------------------------------------------------------------------------
   // Data
@@ -429,10 +540,21 @@ class Model {
 
   // readout, outcome register and feedback
   std::array<Input, NumInputs> inputs_;
+  CaptureState capture_;
   std::array<OutcomeBit, NumResultBits> bits_;
   uint32_t view_before_[4] = {};
   uint32_t ro_status_before_[NumInputs] = {};
   uint32_t default_bits_ = 0;
+  uint32_t default_before_ = 0;  // default register of the previous cycle, for decisions
+
+  // busy channels and scheduled or open windows of recent cycles, for the
+  // START refusals judged in C + 1
+  struct StartView {
+    uint64_t cycle;
+    unsigned busy;
+    unsigned windows;
+  };
+  std::deque<StartView> start_views_;
   uint32_t stale_count_ = 0;
   uint32_t rejected_count_ = 0;
   uint64_t next_tag_ = 1;
@@ -442,14 +564,8 @@ class Model {
   uint32_t rule_steps_[NumChannels][NumFrames] = {};
   std::vector<std::pair<uint64_t, unsigned>> ro_clears_;  // cycle and input mask
 
-  struct RdoRequest {
-    bool valid = false;
-    unsigned input = 0;
-    unsigned bit = 0;
-    unsigned set = 0;
-    uint64_t window = 0;
-  };
-  std::array<RdoRequest, NumChannels> rdo_requests_{};
+  std::vector<RdoEntry> rdo_entries_;
+  std::array<std::vector<BusySpan>, NumInputs> busy_spans_;
   // Bytes of each memory word that hold a value the model knows. Memories
   // are not reset, so every word starts unknown.
   std::vector<uint8_t> known_;
@@ -467,14 +583,18 @@ class Model {
   std::deque<std::pair<uint64_t, unsigned>> lock_history_;
 
   // error log
-  std::array<LogRecord, NumErrSources> log_slot_{};
-  std::array<bool, NumErrSources> log_slot_full_{};
+  std::array<LogRecord, NumLogLanes> log_slot_{};
+  std::array<bool, NumLogLanes> log_slot_full_{};
   std::deque<LogRecord> log_fifo_;
   std::vector<LogRecord> log_events_;
   unsigned log_pointer_ = 0;
   uint32_t log_drops_ = 0;
   unsigned log_sticky_ = 0;
   size_t pending_pops_ = 0;
+
+  // conditioning chain and statistics
+  CondChain chain_;
+  StatsModel stats_;
 
   // outputs
   // STATUS and SUMMARY of the previous cycle
@@ -495,6 +615,7 @@ class Model {
   std::vector<std::string> errors_;
   std::vector<std::string> notes_;
   bool trace_ = false;
+  bool covering_ = true;
 };
 
 }  // namespace kq

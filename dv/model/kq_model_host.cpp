@@ -14,6 +14,7 @@ namespace {
 constexpr uint64_t DescFieldMask = 0x0000000f7fff3fffull;
 constexpr size_t LockHistory = 16384;
 constexpr size_t LogMatchDepth = 8;
+constexpr uint64_t HistoryCycles = 1000;
 
 // lock history bits of the weight memories, one per input
 constexpr unsigned WeightLockBit = 17;
@@ -59,6 +60,7 @@ bool Model::reg_result(int ticket, RegResult* result) {
 bool Model::register_mapped(uint32_t address) const {
   const uint32_t offset = address & 0xff;
   if (readout_mapped(address)) return true;
+  if ((address & 0xff00) == RegCapBase) return offset <= RegCapDrops;
   switch (address & 0xff00) {
     case RegGlobalBase:
       return offset <= RegScratch;
@@ -70,11 +72,13 @@ bool Model::register_mapped(uint32_t address) const {
       return offset <= RegIrqEnable;
     case RegEnvBase:
       return offset == RegEnvCount;
+    case RegStatsBase:
+      return StatsModel::mapped(offset);
     default:
       break;
   }
   if (address >= RegChannelBase && address < RegChannelBase + NumChannels * RegChannelSpan) {
-    return offset <= RegChPc;
+    return offset <= RegChPc || CondChain::mapped(offset);
   }
   return false;
 }
@@ -97,6 +101,8 @@ void Model::apply_write(const PendingWrite& write) {
     refuse(ErrRegValue);
   } else if (readout_mapped(address)) {
     readout_write(address, data, &result);
+  } else if ((address & 0xff00) == RegCapBase) {
+    capture_write(address, data, &result);
   } else if ((address & 0xff00) == RegGlobalBase) {
     if (offset == RegScratch) scratch_ = data;
   } else if ((address & 0xff00) == RegTimebaseBase) {
@@ -130,6 +136,8 @@ void Model::apply_write(const PendingWrite& write) {
     if (offset == RegLogSticky) log_sticky_ &= ~(data & 0xffff);
     if (offset == RegIrqStatus) irq_status_ &= ~(data & 0x3e);
     if (offset == RegIrqEnable) irq_enable_ = data & 0x3f;
+  } else if ((address & 0xff00) == RegStatsBase) {
+    stats_.write(offset, data);
   } else if ((address & 0xff00) == RegEnvBase) {
     bool any_busy = false;
     for (int channel = 0; channel < NumChannels; ++channel) any_busy |= busy(channel);
@@ -210,6 +218,19 @@ void Model::apply_write(const PendingWrite& write) {
         state.clip_q = 0;
         break;
       default:
+        if (CondChain::mapped(offset)) {
+          // Start cycles from first to last with a sample that is not masked
+          auto live = [&](uint64_t first, uint64_t last) {
+            for (uint64_t sample_cycle = first; sample_cycle <= last; ++sample_cycle) {
+              if (sample_cycle + HistoryCycles <= cycle_ || 4 * sample_cycle < state.history_from) {
+                continue;
+              }
+              if (!state.history[(4 * sample_cycle) % state.history.size()].masked) return true;
+            }
+            return false;
+          };
+          chain_.write(channel, offset, data, cycle_, state.mode, live);
+        }
         break;
     }
   }
@@ -224,6 +245,7 @@ uint32_t Model::read_register(uint32_t address, bool log_probe, RegResult* resul
     return 0;
   }
   if (readout_mapped(address)) return readout_read(address, result);
+  if ((address & 0xff00) == RegCapBase) return capture_read(address, result);
 
   switch (address & 0xff00) {
     case RegGlobalBase:
@@ -299,6 +321,7 @@ uint32_t Model::read_register(uint32_t address, bool log_probe, RegResult* resul
         case RegLogSticky:
           return log_sticky_;
         case RegIrqStatus:
+          result->care &= ~capture_irq_unknown();
           return irq_status_ | (held > 0 ? 1u : 0u);
         case RegIrqEnable:
           return irq_enable_;
@@ -309,6 +332,9 @@ uint32_t Model::read_register(uint32_t address, bool log_probe, RegResult* resul
 
     case RegEnvBase:
       return env_count_;
+
+    case RegStatsBase:
+      return stats_.read(offset, result);
 
     default:
       break;
@@ -346,7 +372,7 @@ uint32_t Model::read_register(uint32_t address, bool log_probe, RegResult* resul
       // PC holds the address of the instruction that started last.
       return state.pc_reg;
     default:
-      return 0;
+      return CondChain::mapped(offset) ? chain_.read(channel, offset) : 0;
   }
 }
 
@@ -381,20 +407,31 @@ void Model::log_event(unsigned source, unsigned code, unsigned detail, uint64_t 
   record.source = source;
   record.code = code;
   record.detail = detail & 0xffff;
+  // default lanes, the measurement unit names its own
+  record.lane = source;
+  if (source == SrcTrigger) record.lane = SrcTrigger + (detail & 3);
+  if (source > SrcTrigger) record.lane = source + NumTriggers - 1;
+  if (source == SrcCapture) record.lane = NumLogLanes - 1;
   log_events_.push_back(record);
 }
 
-// An event fills its source slot in the next cycle, and the arbiter moves one
-// slot per cycle into the FIFO.
+void Model::log_lane_event(unsigned lane, unsigned source, unsigned code, unsigned detail) {
+  log_event(source, code, detail);
+  log_events_.back().lane = lane;
+}
+
+// An event fills its lane in the next cycle, and the arbiter moves one
+// lane per cycle into the FIFO.
 void Model::log_advance() {
   // arbiter
   if (log_count() < static_cast<size_t>(LogDepth)) {
-    for (int step = 0; step < NumErrSources; ++step) {
-      const unsigned source = (log_pointer_ + step) % NumErrSources;
-      if (log_slot_full_[source]) {
-        log_fifo_.push_back(log_slot_[source]);
-        log_slot_full_[source] = false;
-        log_pointer_ = (source + 1) % NumErrSources;
+    for (int step = 0; step < NumLogLanes; ++step) {
+      const unsigned lane = (log_pointer_ + step) % NumLogLanes;
+      if (log_slot_full_[lane]) {
+        log_fifo_.push_back(log_slot_[lane]);
+        cover_code("log_", log_slot_[lane].code);
+        log_slot_full_[lane] = false;
+        log_pointer_ = (lane + 1) % NumLogLanes;
         break;
       }
     }
@@ -403,11 +440,11 @@ void Model::log_advance() {
   // events of the previous cycle
   for (const LogRecord& record : log_events_) {
     log_sticky_ |= 1u << record.source;
-    if (log_slot_full_[record.source]) {
+    if (log_slot_full_[record.lane]) {
       if (log_drops_ != 0xffffffffu) ++log_drops_;
     } else {
-      log_slot_[record.source] = record;
-      log_slot_full_[record.source] = true;
+      log_slot_[record.lane] = record;
+      log_slot_full_[record.lane] = true;
     }
   }
   log_events_.clear();
@@ -848,6 +885,7 @@ void Model::log_refusal(uint32_t address, uint64_t from) {
     if (reset != 0) record.code = ErrSoftReset;
     if (reset == -1) record.alt_code = ErrMemLocked;
   }
+  record.lane = SrcHostMem + NumTriggers - 1;
   log_events_.push_back(record);
 }
 

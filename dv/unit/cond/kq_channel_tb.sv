@@ -12,7 +12,7 @@ module kq_channel_tb;
   localparam int RunCycleLimit = 1000;
 
   // Cycles from the prime pulse to go, as the time base sends them
-  localparam int PrimeToGo = LStart - LReg - 1;
+  localparam int PrimeToGo = LStart - LReg - LAnn - 2;
 
   // Identity runs first, then a matrix and FIR run, a DC run with the IIR and
   // a run whose gain and offset clip the first pulse
@@ -112,7 +112,7 @@ module kq_channel_tb;
       rdo.result_bit,
       rdo.disc_set,
       rdo.window,
-      rdo.start,
+      rdo.cut,
       bar.arrive,
       bar.mask,
       bar.timeout,
@@ -390,7 +390,7 @@ module kq_channel_tb;
       1: begin
         coef = random_fir(identity(1'b1));
         coef.offset = '{signed_field(longint'($urandom), 10), signed_field(longint'($urandom), 10)};
-        a = '{0.999, 0.95};
+        a = '{0.999, 0.99};
         g = '{0.01 * real'($urandom_range(100)) / 100.0, -0.05};
         coef = poles(coef, a, g);
       end
@@ -423,8 +423,8 @@ module kq_channel_tb;
     end
     for (int k = 0; k < IirSections; k++) begin
       for (int p = 0; p < Lanes; p++) begin
-        write_register(8'h50 + 8'(32 * k + 4 * p), 32'(18'(coef.iir_a[k][p])));
-        write_register(8'h60 + 8'(32 * k + 4 * p), 32'(18'(coef.iir_b[k][p])));
+        write_register(8'h50 + 8'(32 * k + 4 * p), 32'(22'(coef.iir_d[k][p])));
+        write_register(8'h60 + 8'(32 * k + 4 * p), 32'(30'(coef.iir_b[k][p])));
       end
     end
   endtask
@@ -451,7 +451,7 @@ module kq_channel_tb;
     repeat (PrimeToGo - 1) @(negedge clk);
     start.go           = 1'b1;
     start.frames_clear = 1'b1;
-    first_start        = cycle + 1;
+    first_start        = cycle + LAnn + 2;
     @(negedge clk);
     start.go           = 1'b0;
     start.frames_clear = 1'b0;
