@@ -22,3 +22,13 @@ dv/sva/kq_charge_sense_chk.sv
 dv/sva/kq_capture_chk.sv
 dv/sva/kq_cap_admit_chk.sv
 dv/sva/kq_axi_master_chk.sv
+dv/sva/kq_cover_top.sv
+dv/sva/kq_cover_cond.sv
+dv/sva/kq_cover_readout.sv
+dv/sva/kq_cover_capture.sv
+dv/sva/kq_cover_ch_regs.sv
+dv/sva/kq_cover_nco.sv
+dv/sva/kq_cover_issue.sv
+dv/sva/kq_cover_errlog.sv
+dv/sva/kq_cover_trigger.sv
+dv/sva/kq_cover_decode.sv
