@@ -1,0 +1,352 @@
+==========================
+Kembs-QCU Test Plan
+==========================
+
+1 Design
+========
+
+Kembs-QCU is checked at four levels. Unit testbenches drive the hardest units
+against their own reference code. The top-level testbench runs ``kq_top``
+cycle by cycle against the C++ transaction-level model. Bound checkers in
+``dv/sva`` hold the concurrent assertions of every unit and stop any
+simulation in which one fails. SymbiYosys proofs in ``dv/formal`` cover what
+simulation misses most easily: ordering, exclusive ownership, nothing lost
+and progress within a bound.
+
+Every test is a line of ``dv/tests/tests.list`` and runs with ``make test``.
+``make formal`` runs every proof file, and only an explicit pass counts, so an
+undecided or cut proof fails. ``make coverage`` runs the test list on coverage
+builds and checks the line and branch figures of the shipped RTL and every
+cover point of section 4.
+
+2 Tests
+=======
+
+The tests and what each one checks are listed below. A top-level test
+(``top_*``) compares every DAC sample, every host response, ``irq_o`` and the
+log records with the model, and fails on any assertion of the bound checkers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Checks
+   * - ``common_fifo``, ``common_ram_sp``, ``common_ram_1r1w``, ``common_sync2``
+     - Random push and pop, random access and the synchronizer latency of the
+       shared blocks.
+   * - ``fetch_decode``
+     - Program banks, host access rules, fetch and decode of every field.
+   * - ``nco_exact``, ``nco_spur``
+     - NCO phasors against an exact model, and the spur level over a set of
+       frequencies.
+   * - ``periph_timebase``, ``periph_trigger``, ``periph_errlog``
+     - START timing and refusals, the glitch filters and their counters, the
+       log slots, drops, drain order and registers.
+   * - ``cond_cond``, ``cond_ch_regs``, ``cond_channel``
+     - Conditioning chain with skew, exact zero and clip counts, the channel
+       registers, and program-to-DAC timing of one channel.
+   * - ``condchain_exact``, ``condchain_scipy``
+     - FIR and IIR output against an exact model and against SciPy.
+   * - ``env_engine``
+     - Envelope engines and memory against a reference.
+   * - ``host_regs``, ``host_mem_port``
+     - Register port and crossbar, and random AXI4 bursts on the memory port.
+   * - ``issue_engine``
+     - Start timing, waits, barriers and halts of the issue engine.
+   * - ``readout_exact``, ``readout_agreement``
+     - Demodulator and discriminator against an exact model and against
+       NumPy.
+   * - ``meas_unit``, ``stats_model``
+     - RDO arbitration, the outcome register and the readout statistics.
+   * - ``capture_exact``, ``capture_drain``
+     - Capture records against a ring model, and the drain after a reset.
+   * - ``top_instr_pulse``, ``top_stap``, ``top_stp_wrap``, ``top_freq_change``
+     - Every pulse instruction, amplitude and phase together, phase wraps and
+       a frequency change mid-pulse on a wrapping frame.
+   * - ``top_env_stretch``, ``top_dc_slew``, ``top_skew``, ``top_clip``,
+       ``top_tone``
+     - Envelope stretch, DC slew, output skew, clipping and a long tone.
+   * - ``top_start_abs``, ``top_start_clear``, ``top_trig_glitch``,
+       ``top_sync_timeout``, ``top_bar_masks``, ``top_bar_timeout``
+     - START, frame clear, trigger filters, SYNC and BAR with their timeouts.
+   * - ``top_halt_opcode``, ``top_halt_field``, ``top_halt_duration``,
+       ``top_halt_env``, ``top_halt_fetch``
+     - Every halt of an illegal instruction and of a fetch past the end.
+   * - ``top_cond_skip``, ``top_bank_swap``, ``top_stop``, ``top_locks``
+     - Late conditionals, bank swaps with racing arms, channel stop and every
+       locked setting.
+   * - ``top_reset``, ``top_reset_ports``, ``top_regs``, ``top_mem_port``,
+       ``top_unbuilt``
+     - Reset in mid-traffic, the ports in reset, the register map and the
+       memory port.
+   * - ``top_ro_reflect``, ``top_ro_charge``, ``top_ro_saturate``,
+       ``top_ro_clear``, ``top_ro_locks``
+     - Reflectometry and charge-sensing shots, full scale in and around a
+       window, readout NCO clears, readout locks and the readout reset.
+   * - ``top_ro_deadline``, ``top_ro_arbiter``, ``top_ro_stale``,
+       ``top_ro_feedback``, ``top_latency``
+     - Results at and after the deadline, RDO collisions, stale results,
+       feedback rules and the measured latencies.
+   * - ``top_random``, ``top_random_ro``
+     - Random programs on eight channels with host traffic, and with readout.
+   * - ``sw_header``
+     - The register header against the register map.
+
+3 Formal proofs
+===============
+
+Every proof starts from reset and places the unit in a wrapper with free
+inputs. The environment rules that a proof assumes are stated in the header of
+its proof file. Each property is also written as a concurrent assertion in the
+unit's bound checker, which runs in every simulation of the unit. Each proof
+has a cover run beside it, which must reach every cover statement of the
+wrapper to show that the assumptions leave the interesting states open.
+
+The proofs are listed below with their last result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 40 26 10 8
+
+   * - Proof
+     - Property
+     - Size and assumptions
+     - Depth
+     - Result
+   * - ``kq_fifo``
+     - Nothing lost, duplicated or reordered, full and empty exact.
+     - Width 4, depth 4.
+     - unbounded
+     - PASS
+   * - ``kq_cap_admit``
+     - No record is allocated over unread ring data, the FIFO and staging
+       queue never overflow, and every completed record is admitted or counted
+       as dropped.
+     - Ring sizes 4 KB to 64 KB, four record sources.
+     - unbounded (k-induction, 6)
+     - PASS
+   * - ``kq_mem_port_writes``
+     - One B per accepted AW, in AW order, with its own ID. B held until
+       taken.
+     - Package sizes, AWLEN up to 3, IDs 0 to 3, bursts in two lines of each
+       region or an unmapped hole, W after its AW, targets answering
+       MemRspLatency cycles after each request with a free error bit.
+     - 22 cycles
+     - PASS
+   * - ``kq_mem_port_reads``
+     - One R burst per accepted AR, in AR order, with its own ID and RLAST on
+       beat ARLEN + 1. R held until taken.
+     - As above, ARLEN up to 1.
+     - 18 cycles
+     - PASS
+   * - ``kq_prog_fetch``
+     - No new host access reaches the shadow bank while a swap is armed, nor
+       the active bank while the channel is busy. Only the write half of a
+       read-modify-write accepted before the lock passes.
+     - Package sizes. The memory port sends each write half in the cycle after
+       its accepted read half answers, swaps are taken only when ready, and
+       the bank select is written only while idle and disarmed.
+     - unbounded
+     - PASS
+   * - ``kq_rdo_arb``
+     - The lowest announcer of a bit owns it and no other channel does. An
+       accepted window has the lowest announcer of its input and of its bit,
+       at most one window is accepted per input, and every other announcement
+       is rejected three cycles later.
+     - Package sizes, windows up to 15 cycles.
+     - unbounded
+     - PASS
+   * - ``kq_outcome``
+     - A bit is pending from its owner until the delivery of its newest tag
+       and is never usable while its window is open. A result with an old tag
+       is stale and writes nothing, and a bit changes only on its own
+       delivery.
+     - Package sizes. An invalid write comes only from the owner that starts
+       in its cycle.
+     - unbounded
+     - PASS
+   * - ``kq_barrier``
+     - Every member of a released barrier is released in the same cycle. A
+       waiting channel that is not halted itself is released, halted or timed
+       out within timeout + 2 cycles of its arrival, and a timeout comes
+       exactly then.
+     - Eight channels, timeouts 1 to 7. A channel arrives only with its own
+       bit in the mask, not while it waits and not in a cycle in which it is
+       halted.
+     - unbounded
+     - PASS
+   * - ``kq_errlog``
+     - Every event on every lane is logged as a record, counted as a drop or
+       still held, and the drop counter adds every drop until it saturates.
+     - Package sizes, host reads of the log, no host writes.
+     - unbounded (k-induction, 2)
+     - PASS
+
+The memory port proofs are bounded because neither engine closed the
+unbounded proof of the whole port. They do not check that a B waits for the
+last write of its burst to reach the target: a fault that gives every burst
+the tag of the next one still passes them.
+
+4 Cover points
+==============
+
+The cover points are listed in ``dv/coverage/cover_points.tsv``. A point is
+met when ``make coverage`` sees it hit at least once over the test list. A
+name of the form *module*/*label* is an SVA ``cover property`` in one of the
+bound modules ``dv/sva/kq_cover_*.sv``. Verilator merges the instances of one
+module, so such a label counts over every channel or input. Any other name is
+a counter of the top-level testbench, kept for the cases that the model sees
+more easily than the RTL.
+
+4.1 Cover statements
+--------------------
+
+The groups of cover statements are listed below with the result of the last
+full run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 10 26
+
+   * - Module
+     - Points
+     - Count
+     - Unhit
+   * - ``kq_cover_issue``
+     - STA, STF, STP and STAP with every condition mode and the other opcodes
+       unconditional at their issue decision, a full and an empty instruction
+       queue, the deadline corners and a swap in a skipped conditional.
+     - 26
+     - ``c_stf_illegal``, ``c_stp_illegal``, ``c_stap_illegal``,
+       ``c_swap_in_cond_wait``
+   * - ``kq_cover_decode``
+     - RDO, WAIT, SYNC, BAR and END with condition 1, 2 or 3 at decode.
+     - 15
+     - none
+   * - ``kq_cover_ch_regs``
+     - Every halt class, and a channel stop while busy.
+     - 11
+     - ``c_halt_queue_underrun``
+       (known)
+   * - ``kq_cover_errlog``
+     - Every error code pushed into the log.
+     - 29
+     - ``c_queue_underrun`` (known)
+   * - ``kq_cover_cond``
+     - RF and DC samples in the quadrature correction, FIR, IIR, saturation
+       and skew stages.
+     - 10
+     - none
+   * - ``kq_cover_readout``
+     - Reflectometry and charge-sensing windows, a full-scale ADC sample in a
+       window, and a readout reset with a window scheduled or open.
+     - 4
+     - none
+   * - ``kq_cover_top``
+     - OKAY, SLVERR and DECERR on B and R of the register and memory ports
+       and on B of the capture master, and W valid without ready on the
+       capture master.
+     - 16
+     - ``c_axil_r_slverr``
+   * - ``kq_cover_capture``
+     - A capture reset while capture is busy.
+     - 1
+     - none
+   * - ``kq_cover_nco``
+     - A frequency change on a frame that wraps its phase while a pulse plays.
+     - 1
+     - none
+   * - ``kq_cover_trigger``
+     - A trigger glitch one cycle shorter than the filter.
+     - 1
+     - none
+
+Condition 3 is illegal and halts at the issue decision. A condition field on
+RDO, WAIT, SYNC, BAR or END is a reserved bit, so the decoder halts the word
+and passes it on as unconditional, and those points are taken at decode.
+
+The last full run (``make coverage`` on this tree, 94 tests, all passing)
+reached 96.6 % of lines and 97.6 % of branches. Condition 3 on STF, STP and
+STAP, a swap that becomes ready in a skipped conditional and SLVERR on an
+AXI4-Lite read were not hit in that run. They need new directed cases in
+``dv/tests/cases``.
+
+4.2 Testbench counters
+----------------------
+
+The groups of testbench counters are listed below with the result of the
+same run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 10 26
+
+   * - Prefix
+     - Points
+     - Count
+     - Unhit
+   * - ``op_``
+     - Every opcode at issue, conditionals taken and skipped, END with and
+       without a swap.
+     - 26
+     - none
+   * - ``halt_``
+     - Every halt code.
+     - 10
+     - ``halt_queue_underrun`` (known)
+   * - ``log_``
+     - Every error code entering the log FIFO.
+     - 28
+     - ``log_queue_underrun`` (known)
+   * - ``axil_``, ``axi_``
+     - Every response code on B and R of the register and memory ports.
+     - 12
+     - ``axil_read_slverr``
+   * - other
+     - Deadline corners, frequency change on a wrap, glitch one cycle short,
+       full scale and out-of-range in a window, conditional after a swap,
+       both window kinds, stops, readout, capture and full resets in flight,
+       conditioned RF and DC pulses.
+     - 18
+     - none
+
+5 Corner cases
+==============
+
+The corner cases of the requirements are mapped below to their cover
+statements, testbench counters and tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 34 30
+
+   * - Corner case
+     - Cover statement and counter
+     - Test
+   * - Result exactly at the deadline, and one cycle after it
+     - ``kq_cover_issue/c_result_at_deadline``,
+       ``kq_cover_issue/c_result_after_deadline``, ``cond_result_at_deadline``,
+       ``cond_result_one_late``
+     - ``top_ro_deadline``, ``top_latency``
+   * - Frequency change mid-pulse on a frame wrapping its phase
+     - ``kq_cover_nco/c_freq_change_wrap``, ``freq_change_on_wrap``
+     - ``top_freq_change``
+   * - Trigger glitch one cycle shorter than the filter
+     - ``kq_cover_trigger/c_glitch_one_short``, ``trigger_glitch_one_short``
+     - ``top_trig_glitch``
+   * - ADC saturating inside an integration window
+     - ``kq_cover_readout/c_adc_saturated``, ``ro_full_scale_in_window``
+     - ``top_ro_saturate``
+   * - Bank swap during a conditional wait
+     - ``kq_cover_issue/c_swap_in_cond_wait``, ``swap_cond_waiting``
+     - ``top_ro_feedback``, ``top_bank_swap``
+
+The cover statement of a swap counts a swap that becomes ready while a
+skipped conditional waits, and the counter counts a conditional that waits
+for its start as the first instruction after a swap.
+
+A QUEUE_UNDERRUN halt cannot be reached from the ports, because fetch
+delivers one instruction per cycle ahead of issue and the shortest END
+(L_SWAP) covers the fetch restart. Its points are marked as known in the
+list, so they are reported but do not fail the run.
