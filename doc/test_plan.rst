@@ -248,7 +248,7 @@ full run.
        and on B of the capture master, and W valid without ready on the
        capture master.
      - 16
-     - ``c_axil_r_slverr``
+     - ``c_axil_r_slverr`` (known)
    * - ``kq_cover_capture``
      - A capture reset while capture is busy.
      - 1
@@ -268,9 +268,9 @@ and passes it on as unconditional, and those points are taken at decode.
 
 The last full run (``make coverage`` on this tree, 94 tests, all passing)
 reached 96.6 % of lines and 97.6 % of branches. Condition 3 on STF, STP and
-STAP, a swap that becomes ready in a skipped conditional and SLVERR on an
-AXI4-Lite read were not hit in that run. They need new directed cases in
-``dv/tests/cases``.
+STAP and a swap that becomes ready in a skipped conditional were not hit in
+that run. They need new directed cases in ``dv/tests/cases``. No register read
+is answered with SLVERR, so that point is marked as known.
 
 4.2 Testbench counters
 ----------------------
@@ -302,7 +302,7 @@ same run.
    * - ``axil_``, ``axi_``
      - Every response code on B and R of the register and memory ports.
      - 12
-     - ``axil_read_slverr``
+     - ``axil_read_slverr`` (known)
    * - other
      - Deadline corners, frequency change on a wrap, glitch one cycle short,
        full scale and out-of-range in a window, conditional after a swap,
