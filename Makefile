@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, elaboration, tests and mutants
+# Makefile : lint, tests, mutants, synthesis and layout
 # =============================================================================
 
 SHELL := bash
@@ -29,6 +29,14 @@ mutants:
 .PHONY: synth
 synth:
 	SYN_TOP=$(or $(SYN_TOP),$(TOP)) SYN_DIR=$(BUILD)/syn bash syn/synth.sh
+
+.PHONY: pnr
+pnr:
+	PNR_UNIT=$(PNR_UNIT) PNR_DIR=$(BUILD)/pnr SYN_DIR=$(BUILD)/syn bash syn/pnr.sh
+
+.PHONY: gate
+gate:
+	SYN_DIR=$(BUILD)/syn GATE_DIR=$(BUILD)/gate bash dv/gate/run.sh
 
 # Lint and elab count as one check each. Test and mutant counts come from their
 # closing lines, and a step that ends without one counts as one failure.

@@ -16,7 +16,7 @@ export PLATFORM = asap7
 # level, so that cells can be counted per unit. Slang names every instance of a
 # module after its path, so the kept modules are listed by their full names.
 KQ_CHANNEL_UNITS = prog_fetch decode issue nco env cond ch_regs
-KQ_TOP_UNITS     = host_regs reg_xbar mem_port errlog timebase trigger barrier env_mem meas
+KQ_TOP_UNITS     = host_regs reg_xbar mem_port errlog timebase trigger barrier env_mem meas stats capture
 
 kq_channel_keep = kq_channel$$$(1) $(foreach u,$(KQ_CHANNEL_UNITS),kq_$(u)$$$(1).u_$(u))
 
@@ -29,11 +29,27 @@ ifeq ($(KQ_TOP),kq_channel)
 else ifeq ($(KQ_TOP),kq_top)
   export DESIGN_NAME        = kq_top
   KQ_EXTRA_FILES            =
-  export SYNTH_KEEP_MODULES = $(foreach c,0 1 2 3 4 5 6 7,$(call kq_channel_keep,kq_top.g_channel[$(c)].u_channel)) \
-                              $(foreach i,0 1,kq_ro_demod$$kq_top.g_readout[$(i)].u_ro_demod) \
+  KQ_TOP_KEEP               = $(foreach i,0 1,kq_ro_demod$$kq_top.g_readout[$(i)].u_ro_demod) \
                               $(foreach u,$(KQ_TOP_UNITS),kq_$(u)$$kq_top.u_$(u))
+  ifeq ($(KQ_CHANNEL_SHELL),)
+    export SYNTH_KEEP_MODULES = $(foreach c,0 1 2 3 4 5 6 7,$(call kq_channel_keep,kq_top.g_channel[$(c)].u_channel)) \
+                                $(KQ_TOP_KEEP)
+  else
+    # The channels are replaced by a port-only shell and kept empty. Slang
+    # refuses a black box with interface ports, so the usual black-box option
+    # cannot be used.
+    export SYNTH_KEEP_MODULES = $(foreach c,0 1 2 3 4 5 6 7,kq_channel$$kq_top.g_channel[$(c)].u_channel) \
+                                $(KQ_TOP_KEEP)
+  endif
 else
-  $(error KQ_TOP must be kq_top or kq_channel, not $(KQ_TOP))
+  # Any other module is built flat on its own, for layout or a quick count.
+  # A unit with interface ports is cut from the hierarchical netlist instead.
+  export DESIGN_NAME        = $(KQ_TOP)
+  KQ_EXTRA_FILES            =
+  KQ_UNIT                   = 1
+  ifneq ($(KQ_UNIT_NETLIST),)
+    export SYNTH_NETLIST_FILES = $(KQ_UNIT_NETLIST)
+  endif
 endif
 
 export DESIGN_NICKNAME = $(KQ_TOP)
@@ -45,6 +61,10 @@ endif
 
 # The macro models stay out because slang would pass their local parameters to
 # the Liberty black boxes, which have none.
+ifneq ($(KQ_CHANNEL_SHELL),)
+  KQ_RTL_LIST := $(filter-out rtl/channel/kq_channel.sv,$(KQ_RTL_LIST))
+  KQ_EXTRA_FILES += $(KQ_CHANNEL_SHELL)
+endif
 export VERILOG_FILES = $(addprefix $(KQ_ROOT)/,$(KQ_RTL_LIST)) $(KQ_EXTRA_FILES)
 export SDC_FILE      = $(KQ_SYN_DIR)/constraint.sdc
 
@@ -54,7 +74,11 @@ export SDC_FILE      = $(KQ_SYN_DIR)/constraint.sdc
 
 export SYNTH_HDL_FRONTEND      = slang
 export SYNTH_ARGS              = -noabc
-export SYNTH_HIERARCHICAL      = 1
+ifeq ($(KQ_UNIT),1)
+  export SYNTH_HIERARCHICAL    = 0
+else
+  export SYNTH_HIERARCHICAL    = 1
+endif
 
 # Only the modules listed above are kept, everything else is flattened.
 export SYNTH_MINIMUM_KEEP_SIZE = 100000000
@@ -84,3 +108,38 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
+
+# =============================================================================
+# Floorplan, placement and routing
+# =============================================================================
+
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.55
+
+# Hold is repaired against a small margin so that BC still passes after the
+# final parasitics replace the global-route estimate.
+export HOLD_SLACK_MARGIN  = 10
+export SETUP_SLACK_MARGIN = 20
+
+# =============================================================================
+# Layout units
+# =============================================================================
+
+# Every unit is laid out on its own and must stay under 40,000 cells. Units
+# with flat ports are synthesized from the RTL. Units with interface ports are
+# cut from the netlists of make synth, under the name of their module.
+KQ_PNR_RTL_UNITS     = kq_sincos kq_qmc kq_fir_leaf kq_iir kq_skew
+KQ_PNR_CHANNEL_UNITS = kq_prog_fetch kq_decode kq_issue kq_ch_regs
+KQ_PNR_TOP_UNITS     = kq_host_regs kq_reg_xbar kq_mem_port kq_errlog kq_timebase \
+                       kq_trigger kq_barrier kq_meas kq_capture
+
+# Units that are too large are split or left out.
+#   kq_cond    split into kq_qmc, kq_fir_leaf (eight per channel), kq_iir, kq_skew
+#   kq_nco     four kq_sincos plus accumulators, laid out as kq_sincos only
+#   kq_env     not laid out, above the limit
+#   kq_env_mem not laid out, above the limit
+#   kq_ro_demod not laid out, above the limit
+#   kq_stats   not laid out, above the limit
+KQ_PNR_UNITS ?= kq_sincos

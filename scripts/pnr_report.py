@@ -1,0 +1,116 @@
+#!/usr/bin/env python3
+# =============================================================================
+# pnr_report.py : layout results per unit
+# =============================================================================
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+GROUP_RE = re.compile(r"^(\S+)\s+(-?\d+(?:\.\d+)?)\s*$")
+HEADER_RE = re.compile(r"^(Group\s+Slack|-+|\s*)$")
+UNROUTED_RE = re.compile(r"^unrouted nets (\d+)\s*$", re.M)
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_text(path):
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    return path.read_text()
+
+
+def metric(path, key):
+    try:
+        value = json.loads(read_text(path))[key]
+    except (KeyError, json.JSONDecodeError) as error:
+        raise ReportError(f"{key} not found in {path}: {error}")
+    if not isinstance(value, (int, float)):
+        raise ReportError(f"{key} in {path} is not a number: {value}")
+    return value
+
+
+def slack(path):
+    groups = []
+    for line in read_text(path).splitlines():
+        if HEADER_RE.match(line):
+            continue
+        match = GROUP_RE.match(line)
+        if not match:
+            raise ReportError(f"{path}: line not understood: {line.strip()[:80]}")
+        groups.append(float(match.group(2)))
+    if not groups:
+        raise ReportError(f"no path group in {path}")
+    return min(groups)
+
+
+# =============================================================================
+# One unit
+# =============================================================================
+
+def read_unit(work):
+    unit = work.name
+    logs = work / "logs" / "asap7" / unit / "base"
+    reports = work / "reports" / "asap7" / unit / "base"
+    row = {
+        "unit": unit,
+        "cells": int(metric(logs / "6_report.json", "finish__design__instance__count__stdcell")),
+        "macros": int(metric(logs / "6_report.json", "finish__design__instance__count__macros")),
+        "area": float(metric(logs / "6_report.json", "finish__design__instance__area")),
+        "drc": int(metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")),
+    }
+    for corner in CORNERS:
+        row[f"setup {corner}"] = slack(reports / f"kq_setup_{corner}.rpt")
+        row[f"hold {corner}"] = slack(reports / f"kq_hold_{corner}.rpt")
+    match = UNROUTED_RE.search(read_text(reports / "kq_unrouted.rpt"))
+    if not match:
+        raise ReportError(f"no unrouted count in {reports / 'kq_unrouted.rpt'}")
+    row["unrouted"] = int(match.group(1))
+    return row
+
+
+def passed(row):
+    slacks = [row[f"{check} {corner}"] for check in ("setup", "hold") for corner in CORNERS]
+    return min(slacks) >= 0 and row["unrouted"] == 0 and row["drc"] == 0
+
+
+# =============================================================================
+# Main
+# =============================================================================
+
+def main():
+    parser = argparse.ArgumentParser(description="Summarize layout runs.")
+    parser.add_argument("units", type=Path, nargs="+", help="work folder of each unit")
+    args = parser.parse_args()
+
+    rows = []
+    failed = False
+    for work in args.units:
+        try:
+            rows.append(read_unit(work))
+        except ReportError as error:
+            print(f"FAIL pnr report {work.name}: {error}")
+            failed = True
+
+    if rows:
+        print("Layout per unit (area in um2, slack in ps, routed parasitics)")
+        print(f"{'unit':<18} {'cells':>8} {'macros':>6} {'area':>10} {'setup WC':>9} "
+              f"{'hold WC':>8} {'setup BC':>9} {'hold BC':>8} {'unrouted':>8} {'DRC':>5}  result")
+        for row in rows:
+            verdict = "PASS" if passed(row) else "FAIL"
+            failed = failed or verdict == "FAIL"
+            print(f"{row['unit']:<18} {row['cells']:>8} {row['macros']:>6} {row['area']:>10.1f} "
+                  f"{row['setup WC']:>9.1f} {row['hold WC']:>8.1f} {row['setup BC']:>9.1f} "
+                  f"{row['hold BC']:>8.1f} {row['unrouted']:>8} {row['drc']:>5}  {verdict}")
+
+    print(f"{'FAIL' if failed else 'PASS'} pnr: {len(rows)} of {len(args.units)} units reported")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
