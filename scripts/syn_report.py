@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# syn_report.py : worst slack, worst path and cells per unit
+# syn_report.py : synthesis slack and cells per kept unit
 # =============================================================================
 
 import argparse
@@ -8,32 +8,10 @@ import re
 import sys
 from pathlib import Path
 
-CHANNEL_UNITS = {
-    "u_prog_fetch": "fetch",
-    "u_decode": "decode",
-    "u_issue": "issue",
-    "u_nco": "nco",
-    "u_env": "env",
-    "u_cond": "cond",
-    "u_ch_regs": "ch_regs",
-}
-
-TOP_UNITS = {
-    "u_host_regs": "host",
-    "u_reg_xbar": "host",
-    "u_mem_port": "host",
-    "u_timebase": "periph",
-    "u_trigger": "periph",
-    "u_errlog": "periph",
-    "u_barrier": "barrier",
-    "u_env_mem": "env_mem",
-    "u_ro_demod": "readout",
-    "u_meas": "meas",
-}
-
 SLACK_RE = re.compile(r"^worst slack max (-?\d+(?:\.\d+)?)")
 TNS_RE = re.compile(r"^tns max (-?\d+(?:\.\d+)?)")
 SUMMARY_RE = re.compile(r"^(\S+) \(([^)]*)\)\s+(\S+) \(([^)]*)\)\s+(-?\d+(?:\.\d+)?)\s*$")
+SUMMARY_SKIP_RE = re.compile(r"^(\s*|Startpoint\s+Endpoint\s+Slack\s*|-+)$")
 MODULE_RE = re.compile(r"^=== (.+) ===$")
 CELLS_RE = re.compile(r"^\s+(\d+)\s+\S+\s+cells$")
 AREA_RE = re.compile(r"^\s+Chip area for (?:top )?module '.*': (\d+(?:\.\d+)?)$")
@@ -56,15 +34,18 @@ def read_text(path):
 
 def unit_of(path):
     tokens = [token for token in re.split(r"[./]", path.replace("\\", "")) if token]
-    instances = [token for token in tokens if token.startswith("u_")]
+    instances = [re.sub(r"\[\d+\]$", "", token) for token in tokens]
+    instances = [token for token in instances if token.startswith("u_")]
     if "u_channel" in instances:
         below = instances[instances.index("u_channel") + 1:]
-        if not below:
-            return "channel"
-        return "channel/" + CHANNEL_UNITS.get(below[0], below[0])
-    if instances:
-        return TOP_UNITS.get(instances[0], instances[0])
-    return "top"
+        return "channel/" + below[0][2:] if below else "channel"
+    return instances[0][2:] if instances else "top"
+
+
+def unit_of_pin(pin, kind):
+    if "/" not in pin:
+        return "ports"
+    return unit_of(pin.rsplit("/", 1)[0])
 
 
 # =============================================================================
@@ -84,54 +65,107 @@ def parse_worst(text):
     return slack, tns
 
 
-def parse_endpoints(text):
+def parse_summary(text, name, allow_empty=False):
     paths = []
-    for line in text.splitlines():
+    for number, line in enumerate(text.splitlines(), 1):
+        if SUMMARY_SKIP_RE.match(line) or line.startswith("No paths found"):
+            continue
         match = SUMMARY_RE.match(line)
         if not match:
-            continue
+            raise ReportError(f"{name} line {number} not understood: {line.strip()[:100]}")
         start, start_kind, end, end_kind, slack = match.groups()
-        if end_kind == "output":
-            unit = "ports"
-        else:
-            unit = unit_of(end.rsplit("/", 1)[0])
-        paths.append((float(slack), unit, f"{start} ({start_kind})", f"{end} ({end_kind})"))
-    if not paths:
-        raise ReportError("no endpoint lines found")
-    return sorted(paths)
+        paths.append({
+            "slack": float(slack),
+            "from": unit_of_pin(start, start_kind),
+            "to": unit_of_pin(end, end_kind),
+            "start": start,
+            "end": end,
+        })
+    if not paths and not allow_empty:
+        raise ReportError(f"no path lines in {name}")
+    return sorted(paths, key=lambda path: path["slack"])
 
 
 # =============================================================================
 # Cell statistics
 # =============================================================================
 
-def parse_stat(text):
+def parse_stat(text, skip):
     units = {}
-    module = None
+    unit = None
     for line in text.splitlines():
         if match := MODULE_RE.match(line):
-            module = None if match.group(1) == "design hierarchy" else match.group(1)
-            if module is not None:
+            module = match.group(1).lstrip("\\")
+            unit = None
+            if module != "design hierarchy" and not skip(module):
                 path = module.split("$", 1)[1] if "$" in module else ""
                 unit = units.setdefault(unit_of(path), {
-                    "instances": 0, "cells": 0, "flops": 0, "macros": 0, "area": 0.0})
-                unit["instances"] += 1
+                    "modules": 0, "cells": 0, "flops": 0, "macros": 0, "area": 0.0})
+                unit["modules"] += 1
             continue
-        if module is None:
+        if unit is None:
             continue
         if match := CELLS_RE.match(line):
             unit["cells"] += int(match.group(1))
         elif match := AREA_RE.match(line):
             unit["area"] += float(match.group(1))
         elif match := CELL_TYPE_RE.match(line):
-            count, cell = int(match.group(1)), match.group(2)
-            if cell.startswith("DFF"):
+            count, cell = int(match.group(1)), match.group(2).lstrip("\\")
+            if cell.startswith("kq_"):
+                unit["cells"] -= count
+            elif cell.startswith("DFF"):
                 unit["flops"] += count
             elif cell.startswith("fake"):
                 unit["macros"] += count
     if not units:
         raise ReportError("no module statistics found")
     return units
+
+
+# =============================================================================
+# Tables
+# =============================================================================
+
+def print_units(units, paths):
+    worst = {}
+    for path in paths:
+        worst.setdefault(path["to"], path)
+
+    print("\nCells and worst setup slack per kept unit (area in um2, slack in ps)")
+    print(f"{'unit':<18} {'copies':>6} {'cells':>10} {'flops':>9} {'macros':>6} "
+          f"{'area':>11} {'slack':>8}  worst path")
+    total = 0
+    for name, stats in sorted(units.items(), key=lambda item: -item[1]["cells"]):
+        total += stats["cells"]
+        path = worst.get(name)
+        slack = f"{path['slack']:>8.1f}" if path else f"{'-':>8}"
+        route = f"{path['start']} -> {path['end']}" if path else "no timed endpoint"
+        print(f"{name:<18} {stats['modules']:>6} {stats['cells']:>10} {stats['flops']:>9} "
+              f"{stats['macros']:>6} {stats['area']:>11.1f} {slack}  {route}")
+    for name in sorted(set(worst) - set(units)):
+        path = worst[name]
+        print(f"{name:<18} {'':>6} {'':>10} {'':>9} {'':>6} {'':>11} {path['slack']:>8.1f}  "
+              f"{path['start']} -> {path['end']}")
+    print(f"{'total':<18} {'':>6} {total:>10}")
+
+
+def print_boundary(outgoing, incoming):
+    print("\nWorst setup slack between a channel and the top level (ps)")
+    print(f"{'from':<18} {'to':<18} {'paths':>7} {'slack':>8}  worst path")
+    pairs = {}
+    for path in outgoing + incoming:
+        crossing = path["from"].startswith("channel") != path["to"].startswith("channel")
+        if not crossing:
+            continue
+        key = (path["from"], path["to"])
+        entry = pairs.setdefault(key, [0, path])
+        entry[0] += 1
+    if not pairs:
+        raise ReportError("no path crosses a channel boundary")
+    for (source, sink), (count, path) in sorted(pairs.items(), key=lambda item: item[1][1]["slack"]):
+        print(f"{source:<18} {sink:<18} {count:>7} {path['slack']:>8.1f}  "
+              f"{path['start']} -> {path['end']}")
+    return min(path["slack"] for _, path in pairs.values())
 
 
 # =============================================================================
@@ -142,40 +176,49 @@ def main():
     parser = argparse.ArgumentParser(description="Summarize synthesis timing and cells.")
     parser.add_argument("--timing", type=Path, required=True, help="folder of the timing reports")
     parser.add_argument("--stat", type=Path, required=True, help="Yosys cell statistics")
+    parser.add_argument("--channel-stat", type=Path,
+                        help="statistics of the channel run, for a linked netlist")
     args = parser.parse_args()
+    linked = args.channel_stat is not None
 
     try:
         setup = read_text(args.timing / "check_setup.rpt").strip()
         unconstrained = read_text(args.timing / "unconstrained.rpt").strip()
         slack, tns = parse_worst(read_text(args.timing / "worst_slack.rpt"))
-        paths = parse_endpoints(read_text(args.timing / "endpoints.rpt"))
-        units = parse_stat(read_text(args.stat))
+        paths = parse_summary(read_text(args.timing / "endpoints.rpt"), "endpoints.rpt")
+        if linked:
+            units = parse_stat(read_text(args.stat), lambda m: m.startswith("kq_channel$"))
+            channel = parse_stat(read_text(args.channel_stat), lambda m: m == "kq_channel_syn")
+            for name, stats in channel.items():
+                units[name] = {key: value * 8 for key, value in stats.items()}
+                units[name]["modules"] = stats["modules"] * 8
+            outgoing = parse_summary(read_text(args.timing / "boundary_out.rpt"),
+                                     "boundary_out.rpt")
+            incoming = parse_summary(read_text(args.timing / "boundary_in.rpt"),
+                                     "boundary_in.rpt")
+        else:
+            units = parse_stat(read_text(args.stat), lambda m: m == "kq_channel_syn")
     except ReportError as error:
         print(f"FAIL synth report: {error}")
         return 1
 
-    violations = sum(1 for path in paths if path[0] < 0)
-    print(f"Worst slack {slack:.1f} ps, TNS {tns:.1f} ps, {len(paths)} endpoints, "
-          f"{violations} with negative slack")
+    violations = sum(1 for path in paths if path["slack"] < 0)
+    print(f"Worst setup slack {slack:.1f} ps, TNS {tns:.1f} ps, {len(paths)} endpoints, "
+          f"{violations} below zero (slow corner, no wire load)")
 
-    print("\nWorst path per unit (ps)")
-    print(f"{'unit':<16} {'slack':>8}  startpoint -> endpoint")
-    worst = {}
-    for path in paths:
-        worst.setdefault(path[1], path)
-    for unit, (unit_slack, _, start, end) in sorted(worst.items(), key=lambda item: item[1][0]):
-        print(f"{unit:<16} {unit_slack:>8.1f}  {start} -> {end}")
-
-    print("\nCells per unit (macros included, area in um2)")
-    print(f"{'unit':<16} {'modules':>7} {'cells':>9} {'flops':>8} {'macros':>6} {'area':>10}")
-    for unit, stats in sorted(units.items(), key=lambda item: -item[1]["cells"]):
-        print(f"{unit:<16} {stats['instances']:>7} {stats['cells']:>9} {stats['flops']:>8} "
-              f"{stats['macros']:>6} {stats['area']:>10.1f}")
-    total = sum(stats["cells"] for stats in units.values())
-    print(f"{'total':<16} {'':>7} {total:>9}")
+    print_units(units, paths)
+    if linked:
+        try:
+            boundary = print_boundary(outgoing, incoming)
+        except ReportError as error:
+            print(f"FAIL synth report: {error}")
+            return 1
+        print(f"\nWorst boundary slack {boundary:.1f} ps")
 
     if unconstrained:
-        print(f"\nEndpoints with no timed input (reset only or constant):\n{unconstrained}")
+        count = sum(1 for line in unconstrained.splitlines() if "/" in line)
+        print(f"\n{count} endpoints have no timed input (reset only or constant), "
+              f"listed in {args.timing / 'unconstrained.rpt'}")
 
     failed = False
     if setup:

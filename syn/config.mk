@@ -131,15 +131,18 @@ export SETUP_SLACK_MARGIN = 20
 # with flat ports are synthesized from the RTL. Units with interface ports are
 # cut from the netlists of make synth, under the name of their module.
 KQ_PNR_RTL_UNITS     = kq_sincos kq_qmc kq_fir_leaf kq_iir kq_skew
-KQ_PNR_CHANNEL_UNITS = kq_prog_fetch kq_decode kq_issue kq_ch_regs
+KQ_PNR_CHANNEL_UNITS = kq_prog_fetch kq_decode kq_issue kq_nco kq_ch_regs
 KQ_PNR_TOP_UNITS     = kq_host_regs kq_reg_xbar kq_mem_port kq_errlog kq_timebase \
                        kq_trigger kq_barrier kq_meas kq_capture
 
-# Units that are too large are split or left out.
-#   kq_cond    split into kq_qmc, kq_fir_leaf (eight per channel), kq_iir, kq_skew
-#   kq_nco     four kq_sincos plus accumulators, laid out as kq_sincos only
-#   kq_env     not laid out, above the limit
-#   kq_env_mem not laid out, above the limit
-#   kq_ro_demod not laid out, above the limit
-#   kq_stats   not laid out, above the limit
-KQ_PNR_UNITS ?= kq_sincos
+# Units over the limit, with their synthesized cell counts:
+#   kq_cond (358,694) is split into kq_qmc, kq_fir_leaf (eight per channel,
+#   35,316 cells each), kq_iir and kq_skew, each synthesized from the RTL.
+#   kq_env (43,054) is not laid out. It has no submodule to split off and no
+#   parameter that shrinks it.
+#   The window registers of kq_fir and the glue of kq_cond stay with no
+#   layout of their own.
+
+# The release list. kq_sincos, a part of kq_nco, is kept as the quick check of
+# the flow.
+KQ_PNR_UNITS ?= kq_qmc kq_fir_leaf kq_iir kq_skew $(KQ_PNR_CHANNEL_UNITS) $(KQ_PNR_TOP_UNITS)

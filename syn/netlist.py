@@ -63,7 +63,21 @@ def port_list(body):
     return ports
 
 
-def link(top_path, channel_path, target):
+def zero_channel(reference):
+    lines = ["module kq_channel_zero (" + ", ".join(pin_name(p) for p in reference) + ");"]
+    for port, (direction, width) in reference.items():
+        lines.append(f"  {direction} {width} {pin_name(port)};")
+    for port, (direction, width) in reference.items():
+        if direction == "output":
+            lines.append(f"  assign {pin_name(port)} = '0;")
+    return "\n".join(lines) + "\nendmodule\n"
+
+
+def pin_name(port):
+    return port + " " if port.startswith("\\") else port
+
+
+def link(top_path, channel_path, target, only=None):
     top = split_modules(top_path.read_text())
     channel = split_modules(channel_path.read_text())
 
@@ -87,9 +101,13 @@ def link(top_path, channel_path, target):
     if clashes:
         raise LinkError(f"modules defined in both netlists: {clashes[:5]}")
 
+    def instance(match):
+        real = only is None or int(match.group(3)) == only
+        return match.group(1) + (CHANNEL if real else "kq_channel_zero") + match.group(4)
+
     count = 0
     for name, body in top.items():
-        body, replaced = INSTANCE_RE.subn(lambda m: m.group(1) + CHANNEL + m.group(4), body)
+        body, replaced = INSTANCE_RE.subn(instance, body)
         top[name] = body
         count += replaced
     if count != 8:
@@ -101,6 +119,8 @@ def link(top_path, channel_path, target):
                 stream.write(body + "\n")
         for body in top.values():
             stream.write(body + "\n")
+        if only is not None:
+            stream.write(zero_channel(reference))
 
 
 # =============================================================================
@@ -142,6 +162,8 @@ def main():
     merge.add_argument("top", type=Path)
     merge.add_argument("channel", type=Path)
     merge.add_argument("target", type=Path)
+    merge.add_argument("--only", type=int,
+                       help="link this channel only, the others drive zero on every output")
     cut = commands.add_parser("extract", help="write one module of a netlist as a design")
     cut.add_argument("netlist", type=Path)
     cut.add_argument("module")
@@ -153,7 +175,7 @@ def main():
         if args.command == "shell":
             write_shell(args.source, args.target)
         elif args.command == "link":
-            link(args.top, args.channel, args.target)
+            link(args.top, args.channel, args.target, args.only)
         else:
             extract(args.netlist, args.module, args.name, args.target)
     except (LinkError, OSError) as error:

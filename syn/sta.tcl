@@ -41,3 +41,29 @@ report_checks -path_delay max -format summary -group_path_count 10000000 \
 # full paths of the worst endpoints
 report_checks -path_delay max -group_path_count 200 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 > $reports/paths.rpt
+
+# =============================================================================
+# Channel boundary
+# =============================================================================
+
+# Only the linked netlist holds channel instances. Paths leaving a channel and
+# paths entering one are reported apart, one line per endpoint.
+set channel_out {}
+set channel_in  {}
+foreach cell [get_cells *] {
+  if {[string match "kq_channel*" [get_property $cell ref_name]]} {
+    foreach pin [get_pins -of_objects $cell] {
+      switch [get_property $pin direction] {
+        output { lappend channel_out $pin }
+        input  { lappend channel_in $pin }
+      }
+    }
+  }
+}
+
+if {[llength $channel_out] > 0} {
+  report_checks -path_delay max -format summary -through $channel_out \
+    -group_path_count 10000000 -endpoint_path_count 1 -digits 1 > $reports/boundary_out.rpt
+  report_checks -path_delay max -format summary -through $channel_in \
+    -group_path_count 10000000 -endpoint_path_count 1 -digits 1 > $reports/boundary_in.rpt
+}

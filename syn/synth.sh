@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # =============================================================================
-# synth.sh : ASAP7 synthesis and slow-corner timing
+# synth.sh : hierarchical ASAP7 synthesis and slow-corner timing
 # =============================================================================
 
 set -uo pipefail
@@ -8,7 +8,7 @@ export TMPDIR=/tmp
 
 top=${SYN_TOP:-kq_top}
 root=$(cd "$(dirname "$0")/.." && pwd)
-work=$(realpath -m "${SYN_DIR:-build/syn}/$top")
+base=$(realpath -m "${SYN_DIR:-build/syn}")
 flow=${FLOW_HOME:-/opt/orfs/flow}
 
 if [ ! -f "$flow/Makefile" ]; then
@@ -25,49 +25,104 @@ done
 # The flow is a separate make, so settings of the calling make must not leak in.
 unset MAKEFLAGS MFLAGS MAKELEVEL
 
-orfs=(make --no-print-directory -C "$work" -f "$flow/Makefile"
-  DESIGN_CONFIG="$root/syn/config.mk" KQ_TOP="$top" WORK_HOME="$work")
+# =============================================================================
+# Steps
+# =============================================================================
 
-flow_var() {
-  "${orfs[@]}" -s "print-$1" | sed -n "s/^$1: //p"
+# run_flow <name> <top> [settings...] synthesizes into $base/<name>.
+run_flow() {
+  local name=$1 design=$2
+  shift 2
+  local work=$base/$name
+  rm -rf "$work"
+  mkdir -p "$work"
+  echo "synth: $name in $work"
+  local start=$(date +%s)
+  /usr/bin/time -v -o "$work/time.txt" \
+    make --no-print-directory -C "$work" -f "$flow/Makefile" \
+    DESIGN_CONFIG="$root/syn/config.mk" KQ_TOP="$design" WORK_HOME="$work" "$@" \
+    "$work/results/asap7/$design/base/1_2_yosys.v" >"$work/flow.log" 2>&1
+  local rc=$?
+  echo "synth: $name took $(($(date +%s) - start)) s, peak $(peak_mb "$work/time.txt") MB"
+  if [ $rc -ne 0 ]; then
+    grep -E 'ERROR|Error|error:' "$work/flow.log" | head -20
+    echo "FAIL synth: $name flow stopped, see $work/flow.log"
+    exit 1
+  fi
 }
 
+# run_sta <name> <netlist> <design>
+run_sta() {
+  local work=$base/$1
+  mkdir -p "$work"
+  local libs
+  libs=$(make --no-print-directory -s -f "$flow/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+    KQ_TOP=kq_channel print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+  if [ -z "$libs" ]; then
+    echo "FAIL synth: no slow-corner libraries from the flow"
+    exit 1
+  fi
+  local start=$(date +%s)
+  if ! KQ_LIBS=$libs KQ_NETLIST=$2 KQ_DESIGN=$3 KQ_SDC=$root/syn/constraint.sdc \
+    KQ_REPORTS=$work/timing /usr/bin/time -v -o "$work/sta_time.txt" \
+    sta -no_init -no_splash -exit "$root/syn/sta.tcl" >"$work/sta.log" 2>&1; then
+    grep -E 'Error' "$work/sta.log" | head -20
+    echo "FAIL synth: timing run stopped, see $work/sta.log"
+    exit 1
+  fi
+  echo "synth: timing of $1 took $(($(date +%s) - start)) s, peak $(peak_mb "$work/sta_time.txt") MB"
+}
+
+peak_mb() {
+  awk -F': ' '/Maximum resident set size/ { printf "%d", $2 / 1024 }' "$1"
+}
+
+netlist() {
+  echo "$base/$1/results/asap7/$2/base/1_2_yosys.v"
+}
+
+stat() {
+  echo "$base/$1/reports/asap7/$2/base/synth_stat.txt"
+}
+
+begin=$(date +%s)
+
 # =============================================================================
-# Synthesis
+# One channel or one unit
 # =============================================================================
 
-# The flow does not track its settings, so every run starts from scratch.
-rm -rf "$work"
-mkdir -p "$work"
-
-echo "synth: $top in $work"
-if ! "${orfs[@]}" synth >"$work/flow.log" 2>&1; then
-  grep -E 'ERROR|Error|error:' "$work/flow.log" | head -20
-  echo "FAIL synth: flow stopped, see $work/flow.log"
-  exit 1
+if [ "$top" != kq_top ]; then
+  run_flow "$top" "$top"
+  design=$top
+  [ "$top" = kq_channel ] && design=kq_channel_syn
+  run_sta "$top" "$(netlist "$top" "$top")" "$design"
+  python3 "$root/scripts/syn_report.py" --timing "$base/$top/timing" \
+    --stat "$(stat "$top" "$top")"
+  exit $?
 fi
 
-design=$(flow_var DESIGN_NAME)
-results=$work/results/asap7/$top/base
-stat=$work/reports/asap7/$top/base/synth_stat.txt
-
 # =============================================================================
-# Timing
+# Channel, top level around channel shells, link
 # =============================================================================
 
-if ! KQ_LIBS=$(flow_var WC_LIB_FILES) \
-  KQ_NETLIST=$results/1_2_yosys.v \
-  KQ_DESIGN=$design \
-  KQ_SDC=$root/syn/constraint.sdc \
-  KQ_REPORTS=$work/timing \
-  sta -no_init -no_splash -exit "$root/syn/sta.tcl" >"$work/sta.log" 2>&1; then
-  grep -E 'Error' "$work/sta.log" | head -20
-  echo "FAIL synth: timing run stopped, see $work/sta.log"
+run_flow kq_channel kq_channel
+
+python3 "$root/syn/netlist.py" shell "$root/rtl/channel/kq_channel.sv" "$base/kq_channel_shell.sv" ||
   exit 1
-fi
+run_flow kq_top kq_top KQ_CHANNEL_SHELL="$base/kq_channel_shell.sv"
+
+mkdir -p "$base/linked"
+python3 "$root/syn/netlist.py" link "$(netlist kq_top kq_top)" \
+  "$(netlist kq_channel kq_channel)" "$base/linked/kq_top.v" || exit 1
+
+run_sta linked "$base/linked/kq_top.v" kq_top
 
 # =============================================================================
 # Report
 # =============================================================================
 
-python3 "$root/scripts/syn_report.py" --timing "$work/timing" --stat "$stat"
+python3 "$root/scripts/syn_report.py" --timing "$base/linked/timing" \
+  --stat "$(stat kq_top kq_top)" --channel-stat "$(stat kq_channel kq_channel)"
+status=$?
+echo "synth: wall time $(($(date +%s) - begin)) s"
+exit $status
