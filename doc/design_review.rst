@@ -119,13 +119,14 @@ The findings are listed below.
      - high
      - Limit the cycle-constant target per lane and keep one step in the loop.
        Multiply by the envelope afterwards.
-     - ``top_dc_slew``, ``env_engine``. The timing of the loop is not
-       measured yet (``make synth`` has not finished).
+     - ``top_dc_slew``, ``env_engine``. The slack of the loop is not measured
+       yet, because ``make synth`` has not completed on the current RTL.
    * - DR-14
      - The FIR alone was about 140,000 cells per channel.
      - medium
      - One FIR leaf per output phase, layout unit by unit.
-     - not run (``make pnr`` is not set up)
+     - ``make pnr`` has routed ``kq_sincos`` only. The FIR leaves have not been
+       through layout yet.
    * - DR-15
      - Honest stage counting gave a feedback latency of 33.
      - medium
@@ -280,13 +281,14 @@ are listed below.
        table. L_START, L_SYNC and L_SWAP grew to 15, 5 and 9 cycles.
      - ``top_latency``, ``top_ro_deadline``, ``top_bar_masks``,
        ``top_bar_timeout``, ``top_random``, ``top_random_ro``,
-       ``issue_engine``, ``meas_unit``; boundary paths in ``make synth``
+       ``issue_engine``, ``meas_unit``. The boundary paths are not timed yet,
+       because ``make synth`` has not completed on this RTL.
    * - RTL-2
      - A flat synthesis of about 3.7 million cells does not fit the machine.
      - high
      - ``make synth`` synthesizes ``kq_channel`` once, the top level with the
        channels as black boxes, and times the linked netlist.
-     - ``make synth``
+     - ``make synth``, not yet completed on the current RTL
    * - RTL-3
      - The IIR state had no fraction bits, so a bias-tee correction with a
        4,096-sample time constant kept a 5.8 % tilt.

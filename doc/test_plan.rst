@@ -218,8 +218,7 @@ full run.
        unconditional at their issue decision, a full and an empty instruction
        queue, the deadline corners and a swap in a skipped conditional.
      - 26
-     - ``c_stf_illegal``, ``c_stp_illegal``, ``c_stap_illegal``,
-       ``c_swap_in_cond_wait``
+     - none
    * - ``kq_cover_decode``
      - RDO, WAIT, SYNC, BAR and END with condition 1, 2 or 3 at decode.
      - 15
@@ -266,11 +265,12 @@ Condition 3 is illegal and halts at the issue decision. A condition field on
 RDO, WAIT, SYNC, BAR or END is a reserved bit, so the decoder halts the word
 and passes it on as unconditional, and those points are taken at decode.
 
-The last full run (``make coverage`` on this tree, 94 tests, all passing)
-reached 96.6 % of lines and 97.6 % of branches. Condition 3 on STF, STP and
-STAP and a swap that becomes ready in a skipped conditional were not hit in
-that run. They need new directed cases in ``dv/tests/cases``. No register read
-is answered with SLVERR, so that point is marked as known.
+A full run of ``make coverage`` with 94 tests reached 96.6 % of lines and
+97.6 % of branches. Condition 3 on STF, STP and STAP and a swap that becomes
+ready in a skipped conditional were not hit in that run, and the third run of
+``top_halt_field`` and the test ``top_swap_skip`` were added for them. A
+coverage run of those two tests hit all four points. No register read is
+answered with SLVERR, so that point is marked as known.
 
 4.2 Testbench counters
 ----------------------

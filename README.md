@@ -9,7 +9,8 @@ and Q DAC lanes. Two readout inputs demodulate ADC samples into single-shot
 outcomes that steer conditional instructions on every channel.
 
 The specification is `doc/specification.rst`, the ports and registers are in
-`doc/interface.rst`, and the design review table is `doc/design_review.rst`.
+`doc/interface.rst`, the test plan is `doc/test_plan.rst`, and the design
+review table is `doc/design_review.rst`.
 Software sees the block through `sw/kq_regs.h`.
 
 ## Block diagram
@@ -46,7 +47,8 @@ testbench.
 * Envelope engine: 16K-sample memory replicated per channel, stretch 1 to 16
   with linear interpolation, amplitude scaling, RF mixing, DC slew limiter.
 * Output conditioning: quadrature-correction matrix with offsets, 16-tap FIR
-  per lane in polyphase leaves, two-section bias-tee IIR in look-ahead form,
+  per lane in polyphase leaves, two-section bias-tee IIR in look-ahead form
+  with a 32-bit state fraction for time constants up to 2^20 samples,
   saturation with clip counters, skew of 0 to 255 samples, exact-zero mask.
 * Readout: reflectometry (own NCO, weights, 48-bit integration, rotated
   threshold) and charge sensing (moving average, threshold, dwell), invalid
@@ -55,7 +57,12 @@ testbench.
   RDO arbitration, stale drops, default values, per-bit statistics and eight
   pair correlators.
 * Host: AXI4-Lite registers with locks, AXI4 memory port with INCR and FIXED
-  bursts, byte strobes and read-modify-write, timestamped error log, `irq_o`.
+  bursts, byte strobes and read-modify-write, timestamped error log with one
+  lane per event kind so that no event is lost without a count, `irq_o`.
+* Channel boundaries: every signal between a channel and a shared unit leaves
+  a flop. RDOs are announced three cycles ahead, the arbitration and the
+  outcome view are registered, the barrier works on registered arrivals, and
+  each channel holds its own envelope copy.
 * Capture: raw window samples and integrated results written as 32-byte
   records into a host ring buffer over the AXI4 master, with drops counted,
   error stop and drain.
@@ -65,19 +72,29 @@ testbench.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL by unit, file lists `kq_rtl.f` (synthesis) and `kq_sim.f` (with the macro models), lint waivers |
-| `dv/` | bound checkers (`sva/`), model (`model/`) and harness (`harness/`), unit testbenches (`unit/`), test inputs (`tests/cases/`), mutant table (`mutants/`) |
-| `doc/` | specification, interface, design review |
-| `syn/` | synthesis configuration and constraints |
+| `dv/` | bound checkers and cover modules (`sva/`), proofs (`formal/`), model (`model/`) and harness (`harness/`), unit testbenches (`unit/`), test inputs (`tests/cases/`), coverage exclusions and cover points (`coverage/`), mutant table (`mutants/`), gate-level checks (`gate/`) |
+| `doc/` | specification, interface, test plan, design review |
+| `syn/` | synthesis and layout configuration, constraints |
 | `sw/` | register header for software and its check |
-| `scripts/` | lint, elaboration, test runner, mutants, sine table generator |
+| `scripts/` | lint, elaboration, test runner, coverage, proofs, mutants, report readers, sine table generator |
 
 ## Running
 
-The test command is `make ci`. It runs `make lint` (Verilator `-Wall` and
-slang), `make elab` (Yosys with `read_slang`: latches, loops, drivers),
-`make test` (every test in `dv/tests/tests.list`) and `make mutants`, and
-prints a closing line `N passed, N failed`. `.ci/run` installs what is missing
-and calls it. On an 8-core machine `make ci` took 13 minutes.
+The test command is `make ci`. It runs six targets and prints the time of
+each and a closing line `N passed, N failed`:
+
+* `make lint`: Verilator `-Wall` and slang.
+* `make elab`: Yosys with `read_slang` (latches, loops, drivers).
+* `make test`: every test in `dv/tests/tests.list`.
+* `make coverage`: the test list again on coverage builds in a copy of the
+  tree, line and branch coverage of the shipped RTL and every cover point of
+  the test plan.
+* `make formal`: every SymbiYosys proof in `dv/formal`.
+* `make mutants`: every active row of the mutant table.
+
+`.ci/run` installs what is missing and calls it. On an 8-core machine the six
+targets took 18 s, 34 s, 456 s, 481 s, 496 s and 436 s, about 32 minutes in
+all.
 
 ## Measured results
 
@@ -85,47 +102,83 @@ Each figure below names the make target and test that measured it.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| First sample on its scheduled index, random eight-channel programs, 24 seeds | 14,691 pulses, 0 misplaced | all | `make test` (`top_random`) |
+| First sample on its scheduled index, random eight-channel programs with one-cycle instructions, 24 seeds | 14,730 pulses, 0 misplaced | all | `make test` (`top_random`) |
 | Feedback latency, last ADC sample to first DAC sample of the conditional pulse | 29 cycles at skew 0, 31 at skew 8 samples | 32 cycles | `make test` (`top_latency`) |
-| L_OUT and L_RESULT against the stage tables | 19 and 10 cycles | 19 and 10 | `make test` (`top_latency`) |
-| NCO worst spur over 50 frequencies, 64K samples | -116.7 dBc | -90 dBc | `make test` (`nco_spur`) |
+| Feedback latency with FIR taps and both IIR sections set | 29 cycles at skew 0, 31 at skew 8 samples | 32 cycles | `make test` (`top_latency_cond`) |
+| L_OUT and L_RESULT against the stage tables of the specification | 19 and 10 cycles, sum 29 | sum at most 30 | `make test` (`top_latency`) |
+| NCO worst spur over 50 frequencies, 64K samples, NCO testbench | -116.7 dBc | -90 dBc | `make test` (`nco_spur`) |
+| NCO worst spur at `dac_i_o` and `dac_q_o`, identity conditioning, 50 frequencies, 64K samples | -116.7 dBc | -90 dBc | `make test` (`top_dac_spur`) |
+| Same with real matrix, offset and FIR coefficients (matrix image and offset tone reported apart) | -114.5 dBc | -90 dBc | `make test` (`top_dac_spur`) |
 | Discriminator agreement, reflectometry, 10,000 shots | 99.99 %, worst disagreement 0.198 LSB | 99.9 %, 1 LSB | `make test` (`readout_agreement`) |
 | Discriminator agreement, charge sensing, 10,000 shots | 100 % | 99.9 %, 1 LSB | `make test` (`readout_agreement`) |
-| Bias-tee pulse flatness after the IIR (time constant 4,096 samples) | 5.8 % tilt | 12.2 % derived bound | `make test` (`condchain_scipy`) |
-| Mutants killed | 29 of 29 active rows, 1 more row waived | every active row, at most 2 waived | `make mutants` |
-| Worst setup slack at the slow corner before placement, one channel with its conditioning chain | +775.7 ps, 459,890 cells | no negative slack | `make synth SYN_TOP=kq_channel` |
-| Worst setup slack at the slow corner before placement, full design without the matrix, FIR and IIR | +156.4 ps, 1,053,466 cells | no negative slack | `make synth` on an earlier commit |
+| IIR against SciPy `lfilter` on the same codes, time constants 64 and 2^20 samples | worst 0.503 LSB | 0.53125 LSB, the specification's tolerance | `make test` (`condchain_scipy`) |
+| DAC stream of a DC pulse against SciPy `lfilter` | worst 0.5006 LSB | 0.53125 LSB | `make test` (`top_dac_lfilter`) |
+| Line and branch coverage of the shipped RTL, with no exclusions | 96.6 % of 2,136 line points, 97.6 % of 2,044 branch points | 90 % each | `make coverage` |
+| Cover points of the test plan (SVA cover statements and testbench counters) | 202 of 208 hit, the other 6 listed as unreachable | every point | `make coverage` |
+| Proofs | 15 of 15 pass, 13 unbounded, the memory port bounded at 22 and 18 cycles | all | `make formal` |
+| Mutants killed | 28 of 28 active rows, 2 rows waived, 4 rows left | every active row, at most 2 waived | `make mutants` |
+| Layout of `kq_sincos` at 320 MHz: every net routed, no DRC violation | setup +1333.9 ps (WC) and +1775.6 ps (BC), hold +25.1 ps (WC) and +22.5 ps (BC), 5,559 cells, 600.8 um2 | no negative slack | `make pnr PNR_UNIT=kq_sincos` |
 
 ## Known issues
 
-* The specification does not number the tags of the capture records, so the
-  top-level tests only check that all records of one RDO carry the same tag.
-  It also leaves open the SI and SQ fields of a charge-sensing record, whether
-  the invalid write of a rejected or cancelled RDO makes a result record,
-  whether a window ended by a cut or readout reset writes its partial raw
-  record, and what happens to records that arrive while the engine is stopped
-  or draining. The model's choices are listed in the testbench's README.
-* `make synth` has not been run on the full design with the conditioning
-  chain, because each channel's chain alone is about 360,000 cells and the run
-  would take several hours. The slack figures above carry no wire delay. The
-  worst path (+156.4 ps) runs from the issue queue through the RDO arbiter and
-  the pending flags back into the condition decision of every channel, and is
-  likely to fail after placement.
-* `make pnr` is not set up, so no unit has been routed.
-* The IIR state has no fractional bits, so each section rounds its products to
-  a whole output LSB. A long bias-tee correction therefore keeps a residual
-  tilt (5.8 % in `condchain_scipy`).
-* When two valid results with the same value reach one bit in the same cycle
-  and one of them is stale, the statistics add the sums of the lower input,
-  which may be the stale one. The statistics test avoids this case.
-* The memory-map and register offsets of the readout, measurement,
-  statistics, capture and conditioning blocks are defined inside their units
-  and in `sw/kq_regs.h`, not in `kq_pkg`, so `sw_header` cannot check them
-  against the package.
+* `make synth` synthesizes `kq_channel` once, the top level with the channels
+  as black boxes, and times the linked netlist, but it has not yet completed on
+  the current RTL. The synthesis of one channel alone ran for more than an
+  hour on this machine, most of it in the conditioning chain. So there is no
+  slack figure for the design with the registered channel boundaries and the
+  wider IIR, and no measured slack for the DC slew loop or for the paths
+  between a channel and a shared unit. The best figures so far were taken on
+  RTL before the boundary change and the new IIR: +775.7 ps before placement
+  for one channel with its conditioning chain (459,890 cells,
+  `make synth SYN_TOP=kq_channel`) and +156.4 ps for the full design without
+  the matrix, FIR and IIR (1,053,466 cells, `make synth` on an earlier
+  commit).
+* `make pnr` has routed one unit, `kq_sincos`. No other unit of the channel
+  or of the top level has been through layout, so the FIR leaves and the
+  other units of the design review's layout plan are still open.
+* `make gate` has run only on a channel netlist of the RTL before the
+  boundary change. There, the payload outputs of the barrier and RDO requests
+  (mask, timeout, input, bit, set, window) were unknown after reset while
+  their valid flags were known, and the directed top-level pulse test on a
+  netlist was not run, because no full netlist exists yet.
+* The mutant table holds 18 control and 12 datapath rows among its 30 live
+  rows, against the requirement of half in control logic, because earlier
+  rows may not leave the table. Rows `env_01` and `readout_01` are waived: the
+  first as equivalent by reasoning only (no `eqy` proof was made), the second
+  because it only changes the sums of a shot that is already invalid.
+* The memory port proofs are bounded (22 cycles for writes, 18 for reads) and
+  do not check that a write response waits until its burst has reached the
+  target. The barrier proof assumes that a channel never arrives and halts in
+  the same cycle, the RDO arbitration proof does not cover the window and tag
+  values handed to the readout, and the error log proof leaves out host writes
+  (a clear of the drop counter).
+* Six cover points are listed as unreachable with their reasons: a halt or log
+  record with code `QUEUE_UNDERRUN` (four points) and an AXI4-Lite read with
+  SLVERR (two points).
+* An input can enter host-update mode while an RDO on it is between its
+  arbitration and its start. That shot is then invalid but not logged.
+* The RDO arbitration stage and several issue-engine inputs at the channel
+  boundary (trigger edges, barrier release and failure flags) pass more than a
+  short decode before their flops. Their timing after placement is not known, because no channel has
+  been placed.
+* A partial write to the envelope descriptor table that straddles a START can
+  land up to two cycles after a decoder has read the old entry.
+* The specification leaves open the numbering of capture record tags, the SI
+  and SQ fields of a charge-sensing record, whether the invalid write of a
+  rejected or cancelled RDO makes a capture record, and which of a cut and a
+  readout reset logs an RDO hit by both. The model's choices are listed in the
+  testbench's README and those cases are not compared.
+* The top-level model accepts a shift of -1 to +2 cycles for a coefficient
+  written during a pulse and then holds the design to the shift it shows. It
+  judges the readout-setting locks in the cycle the write takes effect, so the
+  edge cycle of those locks is not tested, and its log check accepts any order
+  among the oldest eight records, so the lane arbiter's order is not enforced.
+* Capture drops are checked against a floor of 28 queued records, and WPTR and
+  the idle status are compared with a settling allowance (16 cycles for WPTR,
+  64 quiet cycles for idle).
+* The IIR takes time constants of 64 to 2^20 samples and positive poles only.
+  It costs about 115,000 cells per channel.
 * The envelope memory tracks one open read-modify-write, so the memory port
   limits partial-line writes to one line every four cycles per target.
-* The mutant table holds 30 rows, 19 of them in control logic, against the
-  requirement of half.
-* A skipped conditional on an off RF channel with non-zero offsets is not
-  checked at the top level, because the top-level model does not include the
-  conditioning coefficients yet.
+* The model-only (loopback) build of the harness fails `random_cond` on 7 of
+  16 seeds on clip-counter reads. That build is not part of `make test`.
