@@ -115,7 +115,7 @@ Each figure below names the make target and test that measured it.
 | DAC stream of a DC pulse against SciPy `lfilter` | worst 0.5006 LSB | 0.53125 LSB | `make test` (`top_dac_lfilter`) |
 | Line and branch coverage of the shipped RTL, with no exclusions | 96.6 % of 2,136 line points, 97.6 % of 2,044 branch points | 90 % each | `make coverage` |
 | Cover points of the test plan (SVA cover statements and testbench counters) | 202 of 208 hit, the other 6 listed as unreachable | every point | `make coverage` |
-| Proofs | 15 of 15 pass, 13 unbounded, the memory port bounded at 22 and 18 cycles | all | `make formal` |
+| Proofs | 15 of 15 runs pass: 9 proofs (7 unbounded, the memory port bounded at 22 and 18 cycles) and 6 cover runs that reach the proved states | all | `make formal` |
 | Mutants killed | 28 of 28 active rows, 2 rows waived, 4 rows left | every active row, at most 2 waived | `make mutants` |
 | Layout of `kq_sincos` at 320 MHz: every net routed, no DRC violation | setup +1333.9 ps (WC) and +1775.6 ps (BC), hold +25.1 ps (WC) and +22.5 ps (BC), 5,559 cells, 600.8 um2 | no negative slack | `make pnr PNR_UNIT=kq_sincos` |
 
@@ -159,8 +159,8 @@ Each figure below names the make target and test that measured it.
   arbitration and its start. That shot is then invalid but not logged.
 * The RDO arbitration stage and several issue-engine inputs at the channel
   boundary (trigger edges, barrier release and failure flags) pass more than a
-  short decode before their flops. Their timing after placement is not known, because no channel has
-  been placed.
+  short decode before their flops. Their timing after placement is not known,
+  because no channel has been placed.
 * A partial write to the envelope descriptor table that straddles a START can
   land up to two cycles after a decoder has read the old entry.
 * The specification leaves open the numbering of capture record tags, the SI
