@@ -111,9 +111,7 @@ def parse_stat(text, skip):
             unit["area"] += float(match.group(1))
         elif match := CELL_TYPE_RE.match(line):
             count, cell = int(match.group(1)), match.group(2).lstrip("\\")
-            if cell.startswith("kq_"):
-                unit["cells"] -= count
-            elif cell.startswith("DFF"):
+            if cell.startswith("DFF"):
                 unit["flops"] += count
             elif cell.startswith("fake"):
                 unit["macros"] += count
@@ -151,19 +149,21 @@ def print_units(units, paths):
 
 def print_boundary(outgoing, incoming):
     print("\nWorst setup slack between a channel and the top level (ps)")
-    print(f"{'from':<18} {'to':<18} {'paths':>7} {'slack':>8}  worst path")
+    print(f"{'from':<18} {'to':<26} {'paths':>7} {'slack':>8}  worst path")
+    # Every path in these reports crosses a channel boundary. One that starts
+    # and ends in channels has left one and come back through the top level.
     pairs = {}
     for path in outgoing + incoming:
-        crossing = path["from"].startswith("channel") != path["to"].startswith("channel")
-        if not crossing:
-            continue
-        key = (path["from"], path["to"])
+        sink = path["to"]
+        if path["from"].startswith("channel") and sink.startswith("channel"):
+            sink += " via top"
+        key = (path["from"], sink)
         entry = pairs.setdefault(key, [0, path])
         entry[0] += 1
     if not pairs:
         raise ReportError("no path crosses a channel boundary")
     for (source, sink), (count, path) in sorted(pairs.items(), key=lambda item: item[1][1]["slack"]):
-        print(f"{source:<18} {sink:<18} {count:>7} {path['slack']:>8.1f}  "
+        print(f"{source:<18} {sink:<26} {count:>7} {path['slack']:>8.1f}  "
               f"{path['start']} -> {path['end']}")
     return min(path["slack"] for _, path in pairs.values())
 

@@ -130,7 +130,8 @@ export SETUP_SLACK_MARGIN = 20
 # Every unit is laid out on its own and must stay under 40,000 cells. Units
 # with flat ports are synthesized from the RTL. Units with interface ports are
 # cut from the netlists of make synth, under the name of their module.
-KQ_PNR_RTL_UNITS     = kq_sincos kq_qmc kq_fir_leaf kq_iir kq_skew
+KQ_PNR_RTL_UNITS     = kq_sincos kq_qmc kq_fir_leaf kq_iir kq_skew \
+                       kq_ro_nco kq_ddc kq_integrator kq_discriminator kq_charge_sense
 KQ_PNR_CHANNEL_UNITS = kq_prog_fetch kq_decode kq_issue kq_nco kq_ch_regs
 KQ_PNR_TOP_UNITS     = kq_host_regs kq_reg_xbar kq_mem_port kq_errlog kq_timebase \
                        kq_trigger kq_barrier kq_meas kq_capture
@@ -138,11 +139,16 @@ KQ_PNR_TOP_UNITS     = kq_host_regs kq_reg_xbar kq_mem_port kq_errlog kq_timebas
 # Units over the limit, with their synthesized cell counts:
 #   kq_cond (358,694) is split into kq_qmc, kq_fir_leaf (eight per channel,
 #   35,316 cells each), kq_iir and kq_skew, each synthesized from the RTL.
-#   kq_env (43,054) is not laid out. It has no submodule to split off and no
-#   parameter that shrinks it.
+#   kq_ro_demod (80,270) is split into kq_ro_nco, kq_ddc, kq_integrator,
+#   kq_discriminator and kq_charge_sense, each synthesized from the RTL.
+#   Its register block and weight memory have interface ports and no layout.
+#   kq_env (43,054), kq_env_mem (72,129) and kq_stats (77,933) are not laid
+#   out. They have no submodule with flat ports to split off and no parameter
+#   that shrinks them.
 #   The window registers of kq_fir and the glue of kq_cond stay with no
 #   layout of their own.
 
 # The release list. kq_sincos, a part of kq_nco, is kept as the quick check of
 # the flow.
-KQ_PNR_UNITS ?= kq_qmc kq_fir_leaf kq_iir kq_skew $(KQ_PNR_CHANNEL_UNITS) $(KQ_PNR_TOP_UNITS)
+KQ_PNR_UNITS ?= $(filter-out kq_sincos,$(KQ_PNR_RTL_UNITS)) $(KQ_PNR_CHANNEL_UNITS) \
+                $(KQ_PNR_TOP_UNITS)
