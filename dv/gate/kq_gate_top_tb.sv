@@ -276,7 +276,8 @@ module kq_gate_top_tb;
   // AXI4 memory port, one INCR burst
   // ===========================================================================
 
-  task automatic mem_write(input logic [19:0] addr, input logic [63:0] words[2]);
+  task automatic mem_write(input logic [19:0] addr, input logic [63:0] first,
+                          input logic [63:0] second);
     int waited;
     s_axi_awid    = 4'd1;
     s_axi_awaddr  = addr;
@@ -293,7 +294,7 @@ module kq_gate_top_tb;
     s_axi_awvalid = 1'b0;
 
     for (int beat = 0; beat < 2; beat++) begin
-      s_axi_wdata  = words[beat];
+      s_axi_wdata  = (beat == 0) ? first : second;
       s_axi_wstrb  = 8'hff;
       s_axi_wlast  = (beat == 1);
       s_axi_wvalid = 1'b1;
@@ -380,7 +381,6 @@ module kq_gate_top_tb;
   // ===========================================================================
 
   initial begin
-    logic [63:0] program_words[2];
     logic [31:0] value;
     int          accepted;
 
@@ -430,9 +430,7 @@ module kq_gate_top_tb;
     if (value !== IdValue) fail($sformatf("ID reads %h", value));
 
     // program, channel 0 bank 0
-    program_words[0] = PulseWord;
-    program_words[1] = EndWord;
-    mem_write(20'h00000, program_words);
+    mem_write(20'h00000, PulseWord, EndWord);
     repeat (4) step();
 
     // immediate start of channel 0

@@ -45,8 +45,6 @@ def testbench(top, ports, reset_cycles, check_cycles):
     outputs = [(name, width) for direction, name, width in ports if direction == "output"]
     names = {name for _, name, _ in ports}
     top = top if top.startswith("\\") or re.fullmatch(r"\w+", top) else "\\" + top
-    if "clk" not in names or "rst_n" not in names:
-        raise SystemExit(f"FAIL gate: {top} has no clk or rst_n port")
     if not outputs:
         raise SystemExit(f"FAIL gate: {top} has no outputs")
 
@@ -59,6 +57,10 @@ def testbench(top, ports, reset_cycles, check_cycles):
         f"  localparam int CheckCycles = {check_cycles};",
         "",
     ]
+    # A unit without a clock or reset still gets both, unconnected.
+    for name in ("clk", "rst_n"):
+        if name not in names:
+            lines.append(f"  logic [0:0] in_{name};")
     for name, width in inputs:
         lines.append(f"  logic [{width - 1}:0] in_{signal(name)};")
     for index, (name, width) in enumerate(outputs):
@@ -80,6 +82,8 @@ def testbench(top, ports, reset_cycles, check_cycles):
         "",
         "  initial begin",
     ]
+    if "rst_n" not in names:
+        lines.append("    in_rst_n = '0;")
     for name, _ in inputs:
         if name != "clk":
             lines.append(f"    in_{signal(name)} = '0;")
