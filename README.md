@@ -65,9 +65,9 @@ testbench.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL by unit, file lists `kq_rtl.f` (synthesis) and `kq_sim.f` (with the macro models), lint waivers |
-| `dv/` | bound checkers (`sva/`), model (`model/`) and harness (`harness/`), unit testbenches (`unit/`), test inputs (`tests/cases/`), mutant table (`mutants/`) |
+| `dv/` | bound checkers (`sva/`), model (`model/`) and harness (`harness/`), unit testbenches (`unit/`), gate-level testbenches (`gate/`), test inputs (`tests/cases/`), mutant table (`mutants/`) |
 | `doc/` | specification, interface, design review |
-| `syn/` | synthesis configuration and constraints |
+| `syn/` | synthesis and layout configuration, constraints, netlist linking |
 | `sw/` | register header for software and its check |
 | `scripts/` | lint, elaboration, test runner, mutants, sine table generator |
 
@@ -78,6 +78,20 @@ slang), `make elab` (Yosys with `read_slang`: latches, loops, drivers),
 `make test` (every test in `dv/tests/tests.list`) and `make mutants`, and
 prints a closing line `N passed, N failed`. `.ci/run` installs what is missing
 and calls it. On an 8-core machine `make ci` took 13 minutes.
+
+The physical targets use the OpenROAD flow scripts for ASAP7 and are not part
+of `make ci`. They are listed below.
+
+| Target | Action |
+|---|---|
+| `make synth` | synthesizes one `kq_channel`, then `kq_top` around eight empty channel shells, links the two netlists and times the result at the slow corner before placement |
+| `make synth SYN_TOP=kq_channel` | the channel alone, or any flat unit by its module name |
+| `make pnr` | lays out every unit of `KQ_PNR_UNITS` in `syn/config.mk` on its own, `PNR_UNIT=<module>` picks one |
+| `make gate` | runs the netlists of `make synth` in Icarus from unknown values, then a directed pulse through the top-level ports |
+
+Every unit that is laid out must stay under 40,000 cells. `syn/config.mk`
+lists how the larger units are split. Units with interface ports are cut from
+the netlists of `make synth`, so `make synth` must run first.
 
 ## Measured results
 
@@ -94,20 +108,46 @@ Each figure below names the make target and test that measured it.
 | Bias-tee pulse flatness after the IIR (time constant 4,096 samples) | 5.8 % tilt | 12.2 % derived bound | `make test` (`condchain_scipy`) |
 | Mutants killed | 29 of 29 active rows, 1 more row waived | every active row, at most 2 waived | `make mutants` |
 | Worst setup slack at the slow corner before placement, one channel with its conditioning chain | +775.7 ps, 459,890 cells | no negative slack | `make synth SYN_TOP=kq_channel` |
-| Worst setup slack at the slow corner before placement, full design without the matrix, FIR and IIR | +156.4 ps, 1,053,466 cells | no negative slack | `make synth` on an earlier commit |
+| Worst setup slack at the slow corner before placement, full design linked from one channel netlist and the top level | -97.8 ps (944 endpoints below zero), 4,049,193 cells | no negative slack | `make synth` |
+| Worst setup slack of a path that crosses a channel boundary, same run | -97.8 ps | no negative slack | `make synth` |
+| Directed pulse on the gate-level netlist of the top level with channel 0, first and last non-zero DAC cycle after the START write | 31 and 42 cycles, as on the RTL | L_START + L_OUT = 31, 12-cycle pulse | `top_pulse_channel0` of `make gate` |
+| Layout of `kq_sincos`, worst setup and hold slack on routed parasitics | WC +1333.9 and +25.1 ps, BC +1775.6 and +22.5 ps, 5,559 cells, 0 unrouted nets, 0 DRC | no negative slack, every net routed, no DRC | `make pnr PNR_UNIT=kq_sincos` |
 
 ## Known issues
 
 * Capture is tested in its own testbench (`capture_exact`, `capture_drain`)
   but not yet at the top level, because the top-level model does not include
   it.
-* `make synth` has not been run on the full design with the conditioning
-  chain, because each channel's chain alone is about 360,000 cells and the run
-  would take several hours. The slack figures above carry no wire delay. The
-  worst path (+156.4 ps) runs from the issue queue through the RDO arbiter and
-  the pending flags back into the condition decision of every channel, and is
-  likely to fail after placement.
-* `make pnr` is not set up, so no unit has been routed.
+* `make synth` misses timing at the slow corner before placement. The worst
+  path (-97.8 ps) starts at a flop of `kq_issue` in a channel, fans out to
+  about 160 loads, leaves the channel into `kq_meas` (arbiter compare, outcome
+  forwarding and a 42-load select) and returns without a flop to the condition
+  decision register of `kq_issue` (`ctrl.ctrl[79]`). The path breaks the rule
+  that a signal crossing the channel boundary leaves a flop, and 944
+  endpoints fail with it. The figures carry no wire delay.
+* `make synth` took 1 h 48 min on a loaded 8-core machine (channel 61 min,
+  top level 38 min, timing 9 min) with a peak of 10.5 GB in the timing run.
+* The linked netlist holds the channel netlist of channel index 0 in all
+  eight slots. The index selects only the barrier mask bit checked by
+  `kq_decode`, so a barrier on channels 1 to 7 decodes against the wrong bit
+  in that netlist.
+* Only `kq_sincos`, a part of `kq_nco`, has been laid out. The other units of
+  the release list in `syn/config.mk` have not been run. `kq_env` (43,054
+  cells) is above the 40,000-cell limit of a layout unit and has no layout.
+* After reset, the data fields that travel with a valid flag stay unknown in
+  the gate-level netlist until their first load, because their flops are not
+  reset. At the ports of `kq_top` these are the AXI4-Lite BRESP, RRESP and
+  RDATA, the AXI4 slave BID, BRESP, RID, RDATA, RRESP and RLAST, and the
+  capture WDATA. Inside, they are `instr.instr` of `kq_decode`, `word` of
+  `kq_prog_fetch`, the barrier and RDO request fields of `kq_issue`, the
+  register bus fields of `kq_host_regs`, the memory lines of `kq_mem_port`,
+  the read data of `kq_env_mem` and the capture samples of `kq_ro_demod`. The
+  reset checks of `make gate` on the channel and on those units fail.
+* The linked netlist of the whole block has not been run in Icarus. The
+  channel alone took 4.8 GB to compile and the linked netlist holds about nine
+  times as many cells, above the 12 GB cap of `make gate`. The reset check was
+  run per kept unit and the directed pulse on the top level with channel 0
+  only. A gate-level Verilator build of the full netlist was not tried.
 * The IIR state has no fractional bits, so each section rounds its products to
   a whole output LSB. A long bias-tee correction therefore keeps a residual
   tilt (5.8 % in `condchain_scipy`).
