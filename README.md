@@ -92,6 +92,19 @@ each and a closing line `N passed, N failed`:
 * `make formal`: every SymbiYosys proof in `dv/formal`.
 * `make mutants`: every active row of the mutant table.
 
+The physical targets use the OpenROAD flow scripts for ASAP7 and are not part
+of `make ci`. They are listed below.
+
+| Target | Action |
+|---|---|
+| `make synth` | synthesizes one `kq_channel`, then `kq_top` around eight empty channel shells, links the two netlists and times the result at the slow corner before placement |
+| `make synth SYN_TOP=kq_channel` | the channel alone, or any flat unit by its module name |
+| `make pnr` | lays out every unit of `KQ_PNR_UNITS` in `syn/config.mk` on its own, `PNR_UNIT=<module>` picks one |
+| `make gate` | runs the netlists of `make synth` in Icarus from unknown values, then a directed pulse through the top-level ports |
+
+Every unit that is laid out must stay under 40,000 cells, and `syn/config.mk`
+lists how the larger units are split.
+
 `.ci/run` installs what is missing and calls it. On an 8-core machine the six
 targets took 18 s, 34 s, 456 s, 481 s, 496 s and 436 s, about 32 minutes in
 all.
@@ -127,20 +140,33 @@ Each figure below names the make target and test that measured it.
   hour on this machine, most of it in the conditioning chain. So there is no
   slack figure for the design with the registered channel boundaries and the
   wider IIR, and no measured slack for the DC slew loop or for the paths
-  between a channel and a shared unit. The best figures so far were taken on
-  RTL before the boundary change and the new IIR: +775.7 ps before placement
-  for one channel with its conditioning chain (459,890 cells,
-  `make synth SYN_TOP=kq_channel`) and +156.4 ps for the full design without
-  the matrix, FIR and IIR (1,053,466 cells, `make synth` on an earlier
-  commit).
-* `make pnr` has routed one unit, `kq_sincos`. No other unit of the channel
-  or of the top level has been through layout, so the FIR leaves and the
-  other units of the design review's layout plan are still open.
-* `make gate` has run only on a channel netlist of the RTL before the
-  boundary change. There, the payload outputs of the barrier and RDO requests
-  (mask, timeout, input, bit, set, window) were unknown after reset while
-  their valid flags were known, and the directed top-level pulse test on a
-  netlist was not run, because no full netlist exists yet.
+  between a channel and a shared unit. The figures so far were all taken on
+  RTL before the boundary change and the new IIR. `make synth` on that RTL,
+  with the full conditioning chain, gave -97.8 ps before placement (944 of
+  185,313 endpoints below zero, 4,049,193 cells, 1 h 48 min and 10.5 GB). Its
+  worst path was the single-cycle RDO loop from `kq_issue` through `kq_meas`
+  back into the condition decision, which the boundary change replaces with
+  flops. Earlier runs gave +775.7 ps for one channel
+  (`make synth SYN_TOP=kq_channel`) and +156.4 ps for the full design without
+  the matrix, FIR and IIR.
+* `make pnr` has routed one unit, `kq_sincos` (47.6 min, 4.3 GB). No other
+  unit of the channel or of the top level has been through layout, so the FIR
+  leaves and the other units of the layout plan are still open. `kq_env`
+  (43,054 cells) is above the 40,000-cell limit of a layout unit and has no
+  split yet.
+* `make gate` has run only on netlists of the RTL before the boundary change.
+  The directed pulse passed in Icarus on the top-level netlist with channel 0
+  and seven empty channel shells (first and last non-zero DAC cycle 31 and 42
+  cycles after the START write, as on the RTL). The full linked netlist was
+  not run, because the channel alone needed 4.8 GB in Icarus. After reset,
+  the data fields that travel with a valid flag stay unknown until their
+  first load, because their flops are not reset: at the ports the AXI4-Lite
+  BRESP, RRESP and RDATA, the AXI4 slave BID, BRESP, RID, RDATA, RRESP and
+  RLAST and the capture WDATA, and inside the payloads of the barrier and RDO
+  requests. The valid flags are known, but the reset check counts every
+  output and fails. The linked netlist also holds the channel-0 netlist in all
+  eight slots, so a barrier on channels 1 to 7 decodes against the wrong mask
+  bit there.
 * The mutant table holds 18 control and 12 datapath rows among its 30 live
   rows, against the requirement of half in control logic, because earlier
   rows may not leave the table. Rows `env_01` and `readout_01` are waived: the
