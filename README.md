@@ -106,8 +106,8 @@ Every unit that is laid out must stay under 40,000 cells, and `syn/config.mk`
 lists how the larger units are split.
 
 `.ci/run` installs what is missing and calls it. On an 8-core machine the six
-targets took 18 s, 34 s, 456 s, 481 s, 496 s and 436 s, about 32 minutes in
-all.
+targets took 16 s, 37 s, 246 s, 432 s, 349 s and 369 s, about 24 minutes in
+all, and `make ci` closed with 347 passed, 0 failed.
 
 ## Measured results
 
