@@ -105,11 +105,35 @@ fi
 # Channel, top level around channel shells, link
 # =============================================================================
 
-run_flow kq_channel kq_channel
+# The channel and the top level around channel shells are independent, so they
+# run side by side. A channel netlist whose stamp matches the sources is kept,
+# because the channel alone takes over an hour.
+stamp=$(cd "$root" && cat $(sed -e 's://.*$::' -e '/^[[:space:]]*$/d' rtl/kq_rtl.f) \
+  syn/config.mk syn/constraint.sdc syn/kq_channel_syn.sv | sha256sum | cut -d' ' -f1)
+channel_stamp=$base/kq_channel/sources.sha256
+if [ -f "$(netlist kq_channel kq_channel)" ] && [ -f "$channel_stamp" ] &&
+  [ "$(cat "$channel_stamp")" = "$stamp" ]; then
+  echo "synth: kq_channel netlist matches the sources, kept"
+  channel_pid=
+else
+  (run_flow kq_channel kq_channel && echo "$stamp" >"$channel_stamp") &
+  channel_pid=$!
+fi
 
 python3 "$root/syn/netlist.py" shell "$root/rtl/channel/kq_channel.sv" "$base/kq_channel_shell.sv" ||
   exit 1
-run_flow kq_top kq_top KQ_CHANNEL_SHELL="$base/kq_channel_shell.sv"
+(run_flow kq_top kq_top KQ_CHANNEL_SHELL="$base/kq_channel_shell.sv") &
+top_pid=$!
+
+failed=0
+wait $top_pid || failed=1
+if [ -n "$channel_pid" ]; then
+  wait "$channel_pid" || failed=1
+fi
+if [ $failed -ne 0 ]; then
+  echo "FAIL synth: a synthesis step failed"
+  exit 1
+fi
 
 mkdir -p "$base/linked"
 python3 "$root/syn/netlist.py" link "$(netlist kq_top kq_top)" \
