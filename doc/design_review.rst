@@ -350,3 +350,16 @@ are listed below.
        flop, so a DEFAULT write reaches the decisions one cycle after the
        register.
      - ``meas_unit``
+   * - RTL-11
+     - The channel index was a parameter, so the one channel netlist that
+       ``make synth`` links into all eight slots decoded a barrier on
+       channels 1 to 7 against the mask bit of channel 0, and every slot
+       held the responding envelope copy.
+     - high
+     - The index is a constant input of the channel (``channel_index``),
+       tied at ``kq_top`` and by the netlist link to each slot's number.
+       Every envelope copy is built as a responder and the channel masks the
+       response of all but copy 0. The strap needs no flop.
+     - ``fetch_decode``, ``issue_engine``, ``cond_channel``,
+       ``top_bar_masks``, ``top_bar_timeout``, ``top_random``,
+       ``top_random_ro``, ``top_latency``

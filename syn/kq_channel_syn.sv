@@ -4,11 +4,10 @@
 
 module kq_channel_syn
   import kq_pkg::*;
-#(
-    parameter int ChannelIndex = 0
-) (
-    input logic clk,
-    input logic rst_n,
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic [ChannelIdWidth-1:0] channel_index,
 
     // register window
     input  logic                           regs_valid,
@@ -175,23 +174,22 @@ module kq_channel_syn
   // Channel
   // ===========================================================================
 
-  kq_channel #(
-      .ChannelIndex(ChannelIndex)
-  ) u_channel (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .regs     (regs),
-      .prog_mem (prog_mem),
-      .env_mem  (env_mem),
-      .env_share(env_share),
-      .start    (start),
-      .trig     (trig),
-      .bar      (bar),
-      .rdo      (rdo),
-      .outcome  (outcome),
-      .err      (err),
-      .dac_i_o  (dac_i_o),
-      .dac_q_o  (dac_q_o)
+  kq_channel u_channel (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .channel_index(channel_index),
+      .regs         (regs),
+      .prog_mem     (prog_mem),
+      .env_mem      (env_mem),
+      .env_share    (env_share),
+      .start        (start),
+      .trig         (trig),
+      .bar          (bar),
+      .rdo          (rdo),
+      .outcome      (outcome),
+      .err          (err),
+      .dac_i_o      (dac_i_o),
+      .dac_q_o      (dac_q_o)
   );
 
 endmodule

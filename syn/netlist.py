@@ -11,9 +11,13 @@ from pathlib import Path
 MODULE_RE = re.compile(r"^module\s+(\\\S+|\w+)\s*\(", re.M)
 PORT_RE = re.compile(r"^\s*(input|output|inout)\s+(\[[^\]]*\]\s*)?(\\\S+|\w+)\s*;", re.M)
 INSTANCE_RE = re.compile(r"^(\s*)(\\kq_channel\$kq_top\.g_channel\[(\d+)\]\.u_channel)(\s)", re.M)
+CELL_RE = re.compile(r"^\s*(TIEHI|TIELO)\w*\s+\S+\s*\(\s*\.[HL]\((\\\S+\s|[\w$]+)\s*\)", re.M)
+ASSIGN_RE = re.compile(r"^\s*assign\s+(\\\S+\s|[\w$]+(?:\[\d+\])?)\s*=\s*([^;]+);", re.M)
+LITERAL_RE = re.compile(r"(\d+)'([bhd])([0-9a-fA-F_xz]+)")
 
 WRAPPER = "kq_channel_syn"
 CHANNEL = "\\kq_channel$kq_channel_syn.u_channel"
+STRAP = "channel_index"
 
 
 class LinkError(Exception):
@@ -101,12 +105,21 @@ def link(top_path, channel_path, target, only=None):
     if clashes:
         raise LinkError(f"modules defined in both netlists: {clashes[:5]}")
 
+    # A channel netlist without the strap was built for slot 0 and decodes
+    # barriers of the other slots against the wrong mask bit.
+    strapped = STRAP in reference
+    if not strapped and only != 0:
+        raise LinkError(f"{channel_path} has no {STRAP} port, so it can only stand in slot 0 "
+                        "(link with --only 0)")
+
     def instance(match):
         real = only is None or int(match.group(3)) == only
         return match.group(1) + (CHANNEL if real else "kq_channel_zero") + match.group(4)
 
     count = 0
     for name, body in top.items():
+        if strapped:
+            body = tie_straps(body, reference[STRAP][1])
         body, replaced = INSTANCE_RE.subn(instance, body)
         top[name] = body
         count += replaced
@@ -121,6 +134,105 @@ def link(top_path, channel_path, target, only=None):
             stream.write(body + "\n")
         if only is not None:
             stream.write(zero_channel(reference))
+
+
+# =============================================================================
+# Channel straps
+# =============================================================================
+
+def tie_straps(body, width_text):
+    """Connect the strap of every channel slot in body to its slot index."""
+    width = strap_width(width_text)
+    drivers = constant_nets(body)
+    pieces = []
+    position = 0
+    for match in INSTANCE_RE.finditer(body):
+        slot = int(match.group(3))
+        end = body.find(");", match.end())
+        if end < 0:
+            raise LinkError(f"channel slot {slot} has no end of its connections")
+        pin = re.search(r"\." + STRAP + r"\s*\(", body[match.end():end])
+        if not pin:
+            raise LinkError(f"channel slot {slot} does not connect {STRAP}")
+        start = match.end() + pin.end()
+        close = closing_paren(body, start)
+        bits = expression_bits(body[start:close], drivers)
+        value = sum(bit << index for index, bit in enumerate(reversed(bits))) \
+            if bits is not None and None not in bits else None
+        if bits is not None and len(bits) != width:
+            raise LinkError(f"{STRAP} of slot {slot} has {len(bits)} bits, the channel {width}")
+        if value is not None and value != slot:
+            raise LinkError(f"{STRAP} of slot {slot} is tied to {value} in the top netlist")
+        if value is None:
+            print(f"link: {STRAP} of slot {slot} is not a constant in the top netlist, "
+                  f"tied to {slot}")
+        pieces.append(body[position:start] + f"{width}'d{slot}")
+        position = close
+    pieces.append(body[position:])
+    return "".join(pieces)
+
+
+def strap_width(width_text):
+    match = re.fullmatch(r"\[(\d+):(\d+)\]", width_text)
+    return abs(int(match.group(1)) - int(match.group(2))) + 1 if match else 1
+
+
+def closing_paren(text, start):
+    depth = 1
+    for index in range(start, len(text)):
+        if text[index] == "(":
+            depth += 1
+        elif text[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return index
+    raise LinkError("unbalanced parentheses in a channel connection")
+
+
+def constant_nets(body):
+    """Nets of a module that carry a constant, from tie cells and assigns."""
+    values = {}
+    for kind, net in CELL_RE.findall(body):
+        values[net.strip()] = 1 if kind == "TIEHI" else 0
+    aliases = {left.strip(): right.strip() for left, right in ASSIGN_RE.findall(body)}
+    for _ in range(8):
+        for left, right in aliases.items():
+            literal = literal_bits(right)
+            if literal is not None and len(literal) == 1:
+                values[left] = literal[0]
+            elif right in values:
+                values[left] = values[right]
+    return values
+
+
+def literal_bits(text):
+    match = LITERAL_RE.fullmatch(text.strip())
+    if not match:
+        return None
+    width, base, digits = int(match.group(1)), match.group(2), match.group(3).replace("_", "")
+    if any(char in "xz" for char in digits.lower()):
+        return [None] * width
+    value = int(digits, {"b": 2, "h": 16, "d": 10}[base])
+    return [(value >> index) & 1 for index in reversed(range(width))]
+
+
+def expression_bits(text, drivers):
+    """Bits of a connection, most significant first, None where not constant."""
+    text = text.strip()
+    if text.startswith("{") and text.endswith("}"):
+        bits = []
+        for part in text[1:-1].split(","):
+            part_bits = expression_bits(part, drivers)
+            if part_bits is None:
+                return None
+            bits += part_bits
+        return bits
+    literal = literal_bits(text)
+    if literal is not None:
+        return literal
+    if text in drivers:
+        return [drivers[text]]
+    return None
 
 
 # =============================================================================

@@ -4,11 +4,10 @@
 
 module kq_channel
   import kq_pkg::*;
-#(
-    parameter int ChannelIndex = 0
-) (
-    input logic clk,
-    input logic rst_n,
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic [ChannelIdWidth-1:0] channel_index,
 
     kq_reg_if.slave       regs,
     kq_mem_if.slave       prog_mem,
@@ -42,7 +41,7 @@ module kq_channel
   // fetch to decode
   logic                           word_valid;
   logic                           word_ready;
-  logic      [    InstrWidth-1:0] word;
+  logic      [    InstrWidth-1:0] fetch_word;
   logic      [ ProgAddrWidth-1:0] word_addr;
   logic                           word_past_end;
 
@@ -92,7 +91,7 @@ module kq_channel
       .host         (prog_mem),
       .word_valid   (word_valid),
       .word_ready   (word_ready),
-      .word         (word),
+      .word         (fetch_word),
       .word_addr    (word_addr),
       .word_past_end(word_past_end),
       .restart      (fetch_restart),
@@ -107,14 +106,13 @@ module kq_channel
       .armed        (armed)
   );
 
-  kq_decode #(
-      .ChannelIndex(ChannelIndex)
-  ) u_decode (
+  kq_decode u_decode (
       .clk             (clk),
       .rst_n           (rst_n),
+      .channel_index   (channel_index),
       .word_valid      (word_valid),
       .word_ready      (word_ready),
-      .word            (word),
+      .word            (fetch_word),
       .word_addr       (word_addr),
       .word_past_end   (word_past_end),
       .fetch_restart   (fetch_restart),
@@ -129,11 +127,10 @@ module kq_channel
   // Issue engine
   // ===========================================================================
 
-  kq_issue #(
-      .ChannelIndex(ChannelIndex)
-  ) u_issue (
+  kq_issue u_issue (
       .clk             (clk),
       .rst_n           (rst_n),
+      .channel_index   (channel_index),
       .instr           (instr_bus),
       .ctrl            (ctrl_bus),
       .start           (start),
@@ -174,13 +171,32 @@ module kq_channel
       .phasor       (phasor)
   );
 
+  // Every copy is built as a responder, and the strap silences all but copy
+  // 0 at the channel port. The responses leave flops in the copy, so the mask
+  // is the only logic after them.
+  kq_mem_if env_host ();
+  logic responder;
+
+  assign responder         = (channel_index == '0);
+
+  assign env_host.valid    = env_mem.valid;
+  assign env_host.write    = env_mem.write;
+  assign env_host.rmw      = env_mem.rmw;
+  assign env_host.line     = env_mem.line;
+  assign env_host.wdata    = env_mem.wdata;
+
+  assign env_mem.rsp_valid = responder && env_host.rsp_valid;
+  assign env_mem.rsp_error = responder && env_host.rsp_error;
+  assign env_mem.rsp_reset = responder && env_host.rsp_reset;
+  assign env_mem.rsp_rdata = responder ? env_host.rsp_rdata : '0;
+
   kq_env_mem #(
-      .Responder(ChannelIndex == 0)
+      .Responder(1'b1)
   ) u_env_mem (
       .clk  (clk),
       .rst_n(rst_n),
       .env  (env_bus),
-      .host (env_mem),
+      .host (env_host),
       .share(env_share)
   );
 

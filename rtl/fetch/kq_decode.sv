@@ -4,11 +4,10 @@
 
 module kq_decode
   import kq_pkg::*;
-#(
-    parameter int ChannelIndex = 0
-) (
-    input logic clk,
-    input logic rst_n,
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic [ChannelIdWidth-1:0] channel_index,
 
     // raw words from fetch
     input  logic                     word_valid,
@@ -58,6 +57,7 @@ module kq_decode
   logic                            opcode_known;
   logic                            is_pulse;
   logic                            is_rdo;
+  logic       [   NumChannels-1:0] bar_mask;
   logic                            uses_env;
   word_t                           reserved;
 
@@ -107,6 +107,7 @@ module kq_decode
   assign is_pulse = (opcode == OP_STA) || (opcode == OP_STF) || (opcode == OP_STP) ||
       (opcode == OP_STAP);
   assign is_rdo = (opcode == OP_RDO);
+  assign bar_mask = word[BarMaskMsb:BarMaskLsb];
   assign uses_env = is_pulse || is_rdo;
 
   assign cond_mode = cond_mode_e'(word[CondModeMsb:CondModeLsb]);
@@ -140,7 +141,7 @@ module kq_decode
   assign bad_field = |(word & reserved) ||
       (is_pulse && (cond_mode == COND_ILLEGAL)) ||
       (is_pulse && (cond_mode == COND_ALWAYS) && (cond_bit != '0)) ||
-      ((opcode == OP_BAR) && !word[BarMaskLsb+ChannelIndex]);
+      ((opcode == OP_BAR) && !bar_mask[channel_index]);
 
   always_comb begin
     case (opcode)

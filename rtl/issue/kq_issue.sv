@@ -4,31 +4,30 @@
 
 module kq_issue
   import kq_pkg::*;
-#(
-    /* verilator lint_off UNUSEDPARAM */
+(
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
     // only the bound checker reads the index
-    parameter int ChannelIndex = 0
-    /* verilator lint_on UNUSEDPARAM */
-) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-           kq_instr_if.sink                          instr,
-           kq_ctrl_if.source                         ctrl,
-           kq_start_if.channel                       start,
-           kq_trig_if.channel                        trig,
-           kq_bar_if.channel                         bar,
-           kq_rdo_if.source                          rdo,
-           kq_outcome_if.channel                     outcome,
-           kq_err_if.source                          err,
-    input  logic                                     stop,
-    input  logic                 [ TimeoutWidth-1:0] default_timeout,
-    output ch_state_e                                state,
-    output err_code_e                                halt_code,
-    output logic                 [ProgAddrWidth-1:0] halt_addr,
-    output logic                 [ProgAddrWidth-1:0] pc,
-    output logic                                     busy,
-    output logic                                     late_flag_set,
-    output logic                                     invalid_flag_set
+    input  logic                 [ChannelIdWidth-1:0] channel_index,
+    /* verilator lint_on UNUSEDSIGNAL */
+           kq_instr_if.sink                           instr,
+           kq_ctrl_if.source                          ctrl,
+           kq_start_if.channel                        start,
+           kq_trig_if.channel                         trig,
+           kq_bar_if.channel                          bar,
+           kq_rdo_if.source                           rdo,
+           kq_outcome_if.channel                      outcome,
+           kq_err_if.source                           err,
+    input  logic                                      stop,
+    input  logic                 [  TimeoutWidth-1:0] default_timeout,
+    output ch_state_e                                 state,
+    output err_code_e                                 halt_code,
+    output logic                 [ ProgAddrWidth-1:0] halt_addr,
+    output logic                 [ ProgAddrWidth-1:0] pc,
+    output logic                                      busy,
+    output logic                                      late_flag_set,
+    output logic                                      invalid_flag_set
 );
 
   // ===========================================================================

@@ -315,23 +315,22 @@ module kq_top
   // ===========================================================================
 
   for (genvar c = 0; c < NumChannels; c++) begin : g_channel
-    kq_channel #(
-        .ChannelIndex(c)
-    ) u_channel (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .regs     (reg_bus[RegChannel0+c]),
-        .prog_mem (prog_mem[c]),
-        .env_mem  (env_copy_bus[c]),
-        .env_share(env_share),
-        .start    (start_bus[c]),
-        .trig     (trig_bus[c]),
-        .bar      (bar_bus[c]),
-        .rdo      (rdo_bus[c]),
-        .outcome  (outcome_bus),
-        .err      (channel_err[c]),
-        .dac_i_o  (dac_i_o[c]),
-        .dac_q_o  (dac_q_o[c])
+    kq_channel u_channel (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .channel_index(ChannelIdWidth'(c)),
+        .regs         (reg_bus[RegChannel0+c]),
+        .prog_mem     (prog_mem[c]),
+        .env_mem      (env_copy_bus[c]),
+        .env_share    (env_share),
+        .start        (start_bus[c]),
+        .trig         (trig_bus[c]),
+        .bar          (bar_bus[c]),
+        .rdo          (rdo_bus[c]),
+        .outcome      (outcome_bus),
+        .err          (channel_err[c]),
+        .dac_i_o      (dac_i_o[c]),
+        .dac_q_o      (dac_q_o[c])
     );
   end
 

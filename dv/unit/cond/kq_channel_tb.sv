@@ -58,23 +58,22 @@ module kq_channel_tb;
   logic [Lanes-1:0][SampleWidth-1:0] dac_i;
   logic [Lanes-1:0][SampleWidth-1:0] dac_q;
 
-  kq_channel #(
-      .ChannelIndex(ChannelIndex)
-  ) u_dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .regs     (regs),
-      .prog_mem (prog_mem),
-      .env_mem  (env_mem),
-      .env_share(env_share),
-      .start    (start),
-      .trig     (trig),
-      .bar      (bar),
-      .rdo      (rdo),
-      .outcome  (outcome),
-      .err      (err),
-      .dac_i_o  (dac_i),
-      .dac_q_o  (dac_q)
+  kq_channel u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .channel_index(ChannelIdWidth'(ChannelIndex)),
+      .regs         (regs),
+      .prog_mem     (prog_mem),
+      .env_mem      (env_mem),
+      .env_share    (env_share),
+      .start        (start),
+      .trig         (trig),
+      .bar          (bar),
+      .rdo          (rdo),
+      .outcome      (outcome),
+      .err          (err),
+      .dac_i_o      (dac_i),
+      .dac_q_o      (dac_q)
   );
 
   // ===========================================================================

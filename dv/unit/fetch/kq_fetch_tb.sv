@@ -68,11 +68,10 @@ module kq_fetch_tb;
       .armed        (armed)
   );
 
-  kq_decode #(
-      .ChannelIndex(ChannelIndex)
-  ) u_decode (
+  kq_decode u_decode (
       .clk             (clk),
       .rst_n           (rst_n),
+      .channel_index   (ChannelIdWidth'(ChannelIndex)),
       .word_valid      (word_valid),
       .word_ready      (word_ready),
       .word            (word),

@@ -237,11 +237,10 @@ module kq_issue_tb;
     assign err_detail[unit]            = err_bus.detail;
     assign bar_failed[unit]            = bars[unit].failed;
 
-    kq_issue #(
-        .ChannelIndex(unit)
-    ) u_dut (
+    kq_issue u_dut (
         .clk             (clk),
         .rst_n           (rst_n),
+        .channel_index   (ChannelIdWidth'(unit)),
         .instr           (instr_bus),
         .ctrl            (ctrl_bus),
         .start           (start_bus),
