@@ -84,7 +84,7 @@ module kq_barrier
 
   always_comb begin
     for (int channel = 0; channel < NumChannels; channel++) begin
-      present[channel] = (waiting[channel] && !member_down[channel]) || arrived[channel];
+      present[channel] = (waiting[channel] || arrived[channel]) && !member_down[channel];
       group[channel]   = arrived[channel] ? arrived_mask[channel] : waiting_mask[channel];
     end
 
