@@ -15,7 +15,6 @@ module kq_env_mem_chk
     input logic      [      EnvIdWidth-1:0] shared_count,
     input logic                             host_valid,
     input logic                             host_write,
-    input logic                             host_rmw,
     input logic      [MemLineAddrWidth-1:0] host_line,
     input logic                             rsp_valid,
     input logic                             rsp_error,
@@ -38,36 +37,13 @@ module kq_env_mem_chk
   default disable iff (!rst_n);
 
   // ===========================================================================
-  // Read-modify-write model
-  // ===========================================================================
-
-  logic                        open_q;
-  logic [MemLineAddrWidth-1:0] open_line_q;
-  logic                        continuation;
-
-  assign continuation = host_valid && host_write && host_rmw && open_q &&
-      (host_line == open_line_q);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      open_q      <= 1'b0;
-      open_line_q <= '0;
-    end else if (host_valid && host_rmw && !host_write) begin
-      open_q      <= !locked;
-      open_line_q <= host_line;
-    end else if (continuation) begin
-      open_q <= 1'b0;
-    end
-  end
-
-  // ===========================================================================
   // Host responses
   // ===========================================================================
 
   if (Responder) begin : g_responder
     logic allowed;
 
-    assign allowed = host_valid && (!locked || continuation);
+    assign allowed = host_valid && !locked;
 
     a_rsp_latency :
     assert property (host_valid |-> ##MemRspLatency rsp_valid)
@@ -114,11 +90,11 @@ module kq_env_mem_chk
 
     a_host_write_allowed :
     assert property (macro_write[m] |->
-        host_valid && host_write && !host_line[DescSelectBit] && (!locked || continuation))
+        host_valid && host_write && !host_line[DescSelectBit] && !locked)
     else $error("kq_env_mem_chk: macro %0d written while locked", m);
 
     a_locked_macro_use :
-    assert property (locked && macro_en[m] |-> engine_needs || (macro_write[m] && continuation))
+    assert property (locked && macro_en[m] |-> engine_needs && !macro_write[m])
     else $error("kq_env_mem_chk: host reached macro %0d while locked", m);
 
     a_engine_port :
@@ -153,12 +129,16 @@ module kq_env_mem_chk
 
   logic table_write;
 
-  assign table_write = host_valid && host_write && host_line[DescSelectBit] &&
-      (!locked || continuation);
+  assign table_write = host_valid && host_write && host_line[DescSelectBit] && !locked;
 
   a_table_hold :
   assert property (!table_write |=> $stable(desc))
   else $error("kq_env_mem_chk: descriptor table changed without an allowed write");
+
+  // The first decode of a run reads the table in the cycle the lock arrives.
+  a_table_locked :
+  assert property (locked |=> $stable(desc))
+  else $error("kq_env_mem_chk: descriptor table changed while locked");
 
   a_flat_entry :
   assert property (desc[0].flat && desc[0].length == EnvLenWidth'(1) &&
@@ -180,7 +160,6 @@ bind kq_env_mem kq_env_mem_chk #(
     .shared_count(share.count),
     .host_valid  (host.valid),
     .host_write  (host.write),
-    .host_rmw    (host.rmw),
     .host_line   (host.line),
     .rsp_valid   (host.rsp_valid),
     .rsp_error   (host.rsp_error),

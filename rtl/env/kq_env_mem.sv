@@ -47,18 +47,15 @@ module kq_env_mem
   // Host access rules
   // ===========================================================================
 
-  logic                        host_desc;
-  logic [        RowWidth-1:0] host_row;
-  logic [   MacroSelWidth-1:0] host_macro;
-  logic [   DescLineWidth-1:0] host_desc_line;
-  logic                        rmw_open_q;
-  logic [MemLineAddrWidth-1:0] rmw_line_q;
-  logic                        rmw_finish;
-  logic                        host_accept;
-  logic                        env_write;
-  logic                        env_read;
-  logic                        desc_write;
-  logic                        desc_read;
+  logic                     host_desc;
+  logic [     RowWidth-1:0] host_row;
+  logic [MacroSelWidth-1:0] host_macro;
+  logic [DescLineWidth-1:0] host_desc_line;
+  logic                     host_accept;
+  logic                     env_write;
+  logic                     env_read;
+  logic                     desc_write;
+  logic                     desc_read;
 
   assign host_desc = host.line[DescSelectBit];
   assign host_row = host.line[EnvLineAddrWidth-1:MacroSelWidth];
@@ -66,27 +63,20 @@ module kq_env_mem
   assign host_desc_line = host.line[DescLineWidth-1:0];
 
   // Every copy sees the same requests and the same lock, so all of them take
-  // the same decisions. The write half of an accepted read-modify-write passes
-  // even if the lock was taken since.
-  assign rmw_finish = host.valid && host.write && host.rmw && rmw_open_q &&
-      (host.line == rmw_line_q);
-  assign host_accept = host.valid && (!share.locked || rmw_finish);
+  // the same decisions. The write half of a read-modify-write is judged on its
+  // own and is dropped if the lock was taken after its read. Letting it through
+  // would change an entry after the first decode of the run had read it.
+  assign host_accept = host.valid && !share.locked;
   assign env_write = host_accept && !host_desc && host.write;
   assign env_read = host_accept && !host_desc && !host.write;
   assign desc_write = host_accept && host_desc && host.write;
   assign desc_read = host_accept && host_desc && !host.write;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rmw_open_q <= 1'b0;
-      rmw_line_q <= '0;
-    end else if (host.valid && host.rmw && !host.write) begin
-      rmw_open_q <= host_accept;
-      rmw_line_q <= host.line;
-    end else if (rmw_finish) begin
-      rmw_open_q <= 1'b0;
-    end
-  end
+  // The read and write halves look alike here, the memory port merges them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_rmw;
+  assign unused_rmw = host.rmw;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Envelope copy

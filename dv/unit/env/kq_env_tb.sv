@@ -28,7 +28,11 @@ module kq_env_tb;
   localparam int MinHeld = 200;
   localparam int MinSlewLimited = 2000;
   localparam int MinSaturated = 20;
-  localparam int MinContinuations = RunsPerBatch;
+  localparam int MinDropped = RunsPerBatch;
+  localparam int SweepFirst = -5;
+  localparam int SweepLast = 8;
+  localparam int SweepHold = 12;
+  localparam int RmwGap = 3;
   localparam int MinRefused = 50;
 
   logic clk;
@@ -196,7 +200,11 @@ module kq_env_tb;
       .share (share)
   );
 
+  env_desc_t [NumEnvIds-1:0] copy_desc[NumChannels];
+
   for (genvar c = 0; c < NumChannels; c++) begin : g_copy
+    assign copy_desc[c] = env_bus[c].desc;
+
     kq_env_mem #(
         .Responder(c == 0)
     ) u_mem (
@@ -212,15 +220,15 @@ module kq_env_tb;
   // Host bus monitor
   // ===========================================================================
 
-  bit                      open_model;
-  int                      open_line;
   bit                      rsp_expect      [4];
   bit                      rsp_expect_error[4];
   logic [   LineWidth-1:0] rsp_expect_data [4];
   bit                      ack_expect      [2];
   bit                      ack_expect_error[2];
   logic [RegDataWidth-1:0] ack_expect_data [2];
-  int                      continuations;
+  int                      dropped;
+  int                      sweeps;
+  int                      sweeps_landed;
   int                      refused;
   bit                      locked_model;
 
@@ -231,7 +239,6 @@ module kq_env_tb;
       bit busy_any;
       bit lock_now;
       bit locked;
-      bit finish;
       bit accept;
       bit hit;
       int line;
@@ -249,7 +256,6 @@ module kq_env_tb;
       ack_expect[(cycle+1)%2] = 1'b0;
 
       if (!rst_n) begin
-        open_model   = 1'b0;
         locked_model = 1'b0;
       end else begin
         locked_model = lock_now;
@@ -257,16 +263,9 @@ module kq_env_tb;
         // memory bus
         if (mem.valid) begin
           line   = int'(mem.line);
-          finish = mem.write && mem.rmw && open_model && (line == open_line);
-          accept = !locked || finish;
-          if (mem.rmw && !mem.write) begin
-            open_model = accept;
-            open_line  = line;
-          end else if (finish) begin
-            open_model = 1'b0;
-          end
-          if (finish && busy_any) begin
-            continuations++;
+          accept = !locked;
+          if (mem.write && mem.rmw && !accept) begin
+            dropped++;
           end
           if (!accept) begin
             refused++;
@@ -788,7 +787,7 @@ module kq_env_tb;
   task automatic lock_checks();
     int line;
 
-    // rmw read while free, lock, then the write half still passes
+    // rmw read while free, lock, then the write half is dropped
     line = $urandom_range(EnvLines - 1);
     host_access(1'b0, 1'b1, line, '0);
     force_prime = NumChannels'(1) << $urandom_range(NumChannels - 1);
@@ -828,6 +827,123 @@ module kq_env_tb;
     read_back(50);
   endtask
 
+  // ===========================================================================
+  // Writes swept across a prime
+  // ===========================================================================
+
+  function automatic env_desc_t entry_of(input logic [63:0] word);
+    env_desc_t entry;
+    entry.flat    = 1'b0;
+    entry.start   = word[13:0];
+    entry.length  = word[30:16];
+    entry.stretch = StretchWidth'(word[35:32]) + 1'b1;
+    return entry;
+  endfunction
+
+  function automatic bit table_matches(input int c, input int line,
+                                       input logic [LineWidth-1:0] data);
+    for (int j = 0; j < 4; j++) begin
+      if (4 * line + j != 0 && copy_desc[c][4*line+j] != entry_of(data[64*j+:64])) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // A line write, or the write half of a read-modify-write, is placed in cycle
+  // offset of the prime. It must land exactly when it reaches the copies before
+  // the lock, so that the first decode in the cycle after the prime sees it whole.
+  task automatic sweep_one(input int offset, input bit rmw, input bit descriptor);
+    logic [NumChannels-1:0] mask;
+    logic [  LineWidth-1:0] old_data;
+    logic [  LineWidth-1:0] new_data;
+    bit                     landed;
+    bit                     error_seen;
+    int                     line;
+
+    mask = NumChannels'(1) << $urandom_range(NumChannels - 1);
+    line = descriptor ? $urandom_range(15) : $urandom_range(EnvLines - 1);
+    old_data = descriptor ? desc_line(line) : env_line(line);
+    new_data = old_data;
+    for (int j = 0; j < 4; j++) begin
+      new_data[64*j+:64] = descriptor ? random_entry(4 * line + j) : 64'({$urandom, $urandom});
+    end
+    landed     = (offset <= 0);
+    error_seen = 1'b0;
+
+    for (int t = SweepFirst - RmwGap - 1; t <= SweepHold; t++) begin
+      force_prime = (t == 0) ? mask : '0;
+      force_busy  = (t >= 1 && t < SweepHold - 1) ? mask : '0;
+      mem.valid   = 1'b0;
+      if (rmw && t == offset - RmwGap) begin
+        mem.valid = 1'b1;
+        mem.write = 1'b0;
+        mem.rmw   = 1'b1;
+        mem.line  = MemLineAddrWidth'((descriptor ? 1024 : 0) + line);
+      end
+      if (t == offset) begin
+        mem.valid = 1'b1;
+        mem.write = 1'b1;
+        mem.rmw   = rmw;
+        mem.line  = MemLineAddrWidth'((descriptor ? 1024 : 0) + line);
+        mem.wdata = new_data;
+      end
+      if (t == offset + MemRspLatency) begin
+        error_seen = mem.rsp_error;
+      end
+
+      // first decode of the run, then every cycle under the lock
+      if (descriptor && t >= 1 && t < SweepHold) begin
+        for (int c = 0; c < NumChannels; c++) begin
+          if (!table_matches(c, line, landed ? new_data : old_data)) begin
+            report($sformatf(
+                   "sweep offset %0d rmw %b: copy %0d differs in cycle %0d, landed %b",
+                   offset,
+                   rmw,
+                   c,
+                   t,
+                   landed
+                   ));
+          end
+        end
+      end
+      @(negedge clk);
+    end
+    force_prime = '0;
+    force_busy  = '0;
+    mem.valid   = 1'b0;
+
+    if (error_seen == landed) begin
+      report($sformatf(
+             "sweep offset %0d rmw %b descriptor %b: error %b, expected %b",
+             offset,
+             rmw,
+             descriptor,
+             error_seen,
+             !landed
+             ));
+    end
+    idle(2);
+
+    // the envelope line is compared by the bus monitor
+    if (!descriptor) begin
+      host_access(1'b0, 1'b0, line, '0);
+      idle(2);
+    end
+    sweeps++;
+    if (landed) begin
+      sweeps_landed++;
+    end
+  endtask
+
+  task automatic start_sweep();
+    for (int offset = SweepFirst; offset <= SweepLast; offset++) begin
+      for (int kind = 0; kind < 4; kind++) begin
+        sweep_one(offset, kind[0], kind[1]);
+      end
+    end
+  endtask
+
   task automatic run_batch(input int runs);
     for (int run_index = 0; run_index < runs; run_index++) begin
       logic [NumChannels-1:0] chosen;
@@ -848,8 +964,7 @@ module kq_env_tb;
         host_access(1'b1, 1'b0, $urandom_range(EnvLines - 1), random_env_line());
       end
 
-      // The write half of this read-modify-write lands while the channels are primed, which
-      // is legal because no engine reads before the first start.
+      // The write half of this read-modify-write meets the lock and is dropped.
       line = $urandom_range(EnvLines - 1);
       host_access(1'b0, 1'b1, line, '0);
       for (int c = 0; c < NumChannels; c++) begin
@@ -964,6 +1079,7 @@ module kq_env_tb;
     program_memory();
     read_back(200);
     lock_checks();
+    start_sweep();
     run_batch(RunsPerBatch);
 
     // reset in between keeps the envelope but clears descriptors and count
@@ -981,15 +1097,19 @@ module kq_env_tb;
       end
     end
     if (held_samples < MinHeld || slew_limited < MinSlewLimited || saturated < MinSaturated ||
-        continuations < MinContinuations || refused < MinRefused) begin
+        dropped < MinDropped || refused < MinRefused) begin
       report($sformatf(
-             "coverage: held %0d, slew limited %0d, saturated %0d, rmw %0d, refused %0d",
+             "coverage: held %0d, slew limited %0d, saturated %0d, dropped %0d, refused %0d",
              held_samples,
              slew_limited,
              saturated,
-             continuations,
+             dropped,
              refused
              ));
+    end
+
+    if (sweeps_landed == 0 || sweeps_landed == sweeps) begin
+      report($sformatf("sweep: %0d of %0d writes landed", sweeps_landed, sweeps));
     end
 
     if (errors == 0) begin
