@@ -350,3 +350,32 @@ are listed below.
        flop, so a DEFAULT write reaches the decisions one cycle after the
        register.
      - ``meas_unit``
+   * - RTL-11
+     - A partial write to the descriptor table whose read half reached the
+       copies before a START and whose write half came after it was still
+       written, up to two cycles after the first decode of the run had read
+       the old entry. The run mixed old and new descriptors while BRESP was
+       OKAY. The envelope memory let such write halves through in the same
+       way.
+     - high
+     - The copies judge the write half of a read-modify-write against the
+       envelope lock like any other write and drop it with SLVERR
+       (``MEM_LOCKED``). The specification gives the cycle rule from the
+       START and the AXI4 beats.
+     - ``env_engine`` (whole-line writes and write halves to both memories
+       swept cycle by cycle across a prime, all eight copies compared in
+       every cycle of the lock) and the bound checker of ``kq_env_mem``. No
+       top-level test places a write across a START yet.
+   * - RTL-12
+     - The specification said that coefficient writes take effect at once,
+       so no DAC cycle was given for a write during a pulse and the
+       top-level model accepted a shift of -1 to +2 cycles.
+     - low
+     - The specification gives the first DAC cycle per class (*C* + 12 for
+       the matrix and offsets, *C* + 10 for the FIR and *C* + 7 for the IIR at
+       skew 0). Every class already switched whole between two samples, so
+       the RTL is unchanged.
+     - ``cond_cond`` (coefficient sets changed at random cycles while
+       samples flow, each class checked in its own cycle) and
+       ``cond_ch_regs``. The top-level model still
+       accepts the shift.

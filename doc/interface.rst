@@ -482,10 +482,12 @@ swap arm against an AXI4 write to that bank              a beat that reaches the
                                                          cycle *C* + L_REG of the arm is written
                                                          and the arm waits for it; a later beat
                                                          gets SLVERR
-START against an AXI4 write to the envelope memory       as for the swap arm, with the lock taken
-                                                         in cycle *C* + L_REG + 1 of the START and
-                                                         released one cycle after the last channel
-                                                         leaves busy
+START against an AXI4 envelope or descriptor write       a write, or the write half of a
+                                                         read-modify-write, that reaches the copies
+                                                         by cycle *C* + L_REG of the START lands in
+                                                         every copy, and a later one gets SLVERR
+                                                         and changes nothing while the lock is
+                                                         held (specification section 9.2)
 END in the cycle the arm completes                       the END takes the swap
 stop and a halt in one cycle                             the halt is recorded, the channel ends
                                                          HALTED

@@ -602,18 +602,23 @@ saturation and the skew delay. Every coefficient can be written at any time.
 The reset values make every stage an identity. In RF mode the IIR states are
 held at zero.
 
-A coefficient write takes effect in cycle *E* = *C* + L_REG. The samples of
-start cycle *S* use the new value when *E* <= *S* + *n*, with *n* listed below,
-and the old value otherwise. A change between pulses is therefore exact, and
-a change during a pulse takes effect at a fixed sample of the pulse.
+A coefficient write accepted in cycle *C* takes effect in cycle
+*E* = *C* + L_REG. The samples of start cycle *S* use the new value when
+*E* <= *S* + *n*, with *n* listed below, and the old value otherwise. At skew 0
+the samples of start cycle *S* reach the DAC ports in cycle *S* + L_OUT, so the
+first DAC cycle with the new value is *E* + L_OUT - *n*. A skew of *k_s* samples
+moves that change *k_s* samples later. Both values that share a register
+change together, and every product of one output sample within a class uses
+the same coefficient set. A change between pulses is therefore exact, and a
+change during a pulse takes effect at a fixed sample of the pulse.
 
-=========================  =====
-Coefficients               *n*
-=========================  =====
-matrix and offsets         10
-FIR taps                   12
-IIR decays and gains       15
-=========================  =====
+=========================  =====  ==========================
+Coefficients               *n*    First DAC cycle at skew 0
+=========================  =====  ==========================
+matrix and offsets         10     *C* + 12
+FIR taps                   12     *C* + 10
+IIR decays and gains       15     *C* + 7
+=========================  =====  ==========================
 
 The quadrature-correction stage takes the I and Q samples of section 6.4.
 With the signed Q2.14 coefficients ``m11``, ``m12``, ``m21``, ``m22`` and the
@@ -980,9 +985,11 @@ that fill a whole line are combined into one write.
 
 The rules below decide whether a host access reaches a memory. Any other
 access completes with SLVERR and is logged (``MEM_LOCKED``). Every rule acts
-at the macro port: from the cycle a lock is taken no new host operation reaches
-the macro, and a read-modify-write already under way completes within the
-time that L_SWAP, L_START and MIN_RO_DELAY allow for.
+at the macro port, and from the cycle a lock is taken no new host operation
+reaches the macro. In the program banks and the weight memories a
+read-modify-write already under way completes within the time that L_SWAP,
+L_START and MIN_RO_DELAY allow for. The envelope memory and the descriptor
+table judge its write half on its own, as described below.
 
 =======================  ======================================================
 Memory                   Host access allowed
@@ -995,10 +1002,45 @@ weight memory            while its input is in host-update mode (writes)
 =======================  ======================================================
 
 The envelope lock is registered at the top level from the busy states and the
-prime pulses of the time base, and the copies judge each access against it. A
-prime counts as busy, so the lock is taken at the copies in the cycle the first
-channel becomes busy. It is released one cycle after the last channel leaves
-busy, and an access in that cycle completes with SLVERR.
+prime pulses of the time base, and the copies judge every line operation
+against it in the cycle the operation reaches them. A prime counts as busy,
+so the lock is taken at the copies in the cycle the first channel becomes
+busy. For a START accepted in cycle *C* that is cycle *C* + L_REG + 1, the
+cycle in which the first decode of the run reads the descriptor table. The
+lock is released one cycle after the last channel leaves busy, and an access
+in that cycle completes with SLVERR.
+
+The write half of a read-modify-write is judged like any other write. When
+the lock is taken between its read and its write half, the write half is
+dropped, the line keeps its old contents in every copy, and the burst
+completes with SLVERR (``MEM_LOCKED``). A write to the envelope memory or the
+descriptor table therefore either lands in every copy before the first decode
+of a run, or changes nothing.
+
+The cycles in which a line operation reaches the copies are listed below, for
+a write burst that fits in one line and meets no other access in the memory
+port. *A* is the AW handshake cycle and *W_i* the W handshake cycle of beat
+*i*. Beat 0 is taken into the line in cycle *T_0* = max(*A* + 2, *W_0* + 1),
+and every later beat in *T_i* = max(*T_(i-1)* + 1, *W_i* + 1). *T* is the
+cycle in which the last beat is taken.
+
+=====================================  ============================
+Operation                              Reaches the copies in cycle
+=====================================  ============================
+write of a whole line                  *T* + 2
+read half of a read-modify-write       *T* + 2
+write half of a read-modify-write      *T* + 5
+=====================================  ============================
+
+The write lands when its write, or its write half, reaches the copies in
+cycle *C* + L_REG or earlier. It completes with SLVERR and changes nothing
+when it reaches them in a later cycle while the lock is held. For example, a
+burst of one beat whose AW and W handshakes fall in one cycle *B* is a
+read-modify-write whose write half reaches the copies in *B* + 7, so it lands
+for *B* <= *C* - 4 and is refused for *B* >= *C* - 3. A burst over several lines is judged line by line, and a
+later line can be delayed by the arbitration of the memory port, so the
+lines that reached the copies before the lock keep their new contents while
+BRESP is SLVERR.
 
 9.3 Locked settings
 -------------------
@@ -1019,8 +1061,8 @@ RO_DELAY, input mode, readout NCO
 frequency, discrimination sets           the input has a window scheduled or open
 =======================================  =========================================
 
-Coefficients of the matrix, offsets, FIR and IIR can be written at any time and
-take effect at once.
+Coefficients of the matrix, offsets, FIR and IIR are never locked. The sample
+at which a write takes effect is given in section 6.5.
 
 9.4 Capture
 -----------
