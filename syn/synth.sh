@@ -38,6 +38,7 @@ run_flow() {
   mkdir -p "$work"
   echo "synth: $name in $work"
   local start=$(date +%s)
+  (cd "$root" && git describe --always --dirty 2>/dev/null) >"$work/commit.txt"
   /usr/bin/time -v -o "$work/time.txt" \
     make --no-print-directory -C "$work" -f "$flow/Makefile" \
     DESIGN_CONFIG="$root/syn/config.mk" KQ_TOP="$design" WORK_HOME="$work" "$@" \
@@ -111,7 +112,21 @@ fi
 stamp=$(cd "$root" && cat $(sed -e 's://.*$::' -e '/^[[:space:]]*$/d' rtl/kq_rtl.f) \
   syn/config.mk syn/constraint.sdc syn/kq_channel_syn.sv | sha256sum | cut -d' ' -f1)
 channel_stamp=$base/kq_channel/sources.sha256
-if [ -f "$(netlist kq_channel kq_channel)" ] && [ -f "$channel_stamp" ] &&
+if [ -n "${SYN_CHANNEL_FROM:-}" ]; then
+  # An explicit channel build is taken as it is, for a top-level change that
+  # leaves the channel alone. Its recorded commit is printed with the result.
+  from=$(realpath -m "$SYN_CHANNEL_FROM")
+  if [ ! -f "$from/results/asap7/kq_channel/base/1_2_yosys.v" ]; then
+    echo "FAIL synth: no channel netlist in $from"
+    exit 1
+  fi
+  if [ "$from" != "$base/kq_channel" ]; then
+    rm -rf "$base/kq_channel"
+    cp -a "$from" "$base/kq_channel"
+  fi
+  echo "synth: kq_channel taken from $from, built from $(cat "$from/commit.txt" 2>/dev/null || echo 'an unrecorded commit')"
+  channel_pid=
+elif [ -f "$(netlist kq_channel kq_channel)" ] && [ -f "$channel_stamp" ] &&
   [ "$(cat "$channel_stamp")" = "$stamp" ]; then
   echo "synth: kq_channel netlist matches the sources, kept"
   channel_pid=
