@@ -392,3 +392,15 @@ are listed below.
      - ``fetch_decode``, ``issue_engine``, ``cond_channel``,
        ``top_bar_masks``, ``top_bar_timeout``, ``top_random``,
        ``top_random_ro``, ``top_latency``
+   * - RTL-17
+     - A channel that arrived at a barrier in the cycle its failed flag rose
+       still counted as present, so its group could be released in the same
+       cycle in which its members were told of the halted member. The issue
+       engine gives the halt priority, so the case did not show at the top
+       level.
+     - medium
+     - A member counts as present only while it is up, whether it is waiting
+       or has just arrived, so the group is released whole or stranded.
+     - ``issue_engine``, ``top_bar_masks``, ``top_bar_timeout`` and the
+       barrier proof, which still assumes that no channel arrives and halts
+       in the same cycle, so no run places the case itself.
