@@ -392,6 +392,18 @@ are listed below.
      - ``fetch_decode``, ``issue_engine``, ``cond_channel``,
        ``top_bar_masks``, ``top_bar_timeout``, ``top_random``,
        ``top_random_ro``, ``top_latency``
+   * - RTL-14
+     - After reset, the AXI4-Lite BRESP, RRESP and RDATA and the AXI4 slave
+       BID, BRESP, RID, RDATA, RRESP and RLAST stayed unknown until their
+       first load, so a netlist started from unknown values failed the reset
+       check.
+     - medium
+     - These output flops are reset to OKAY, zero and LAST low. The barrier
+       and RDO payload flops of the issue engine and the barrier were already
+       reset and needed no change.
+     - ``top_reset_ports``, ``top_reset_traffic``, ``host_regs``,
+       ``host_mem_port``, ``top_random``. ``make gate`` has not run on a
+       netlist with these resets yet.
    * - RTL-17
      - A channel that arrived at a barrier in the cycle its failed flag rose
        still counted as present, so its group could be released in the same

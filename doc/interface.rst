@@ -25,6 +25,10 @@ Port                Dir    Width                 Description
 
 Lane 0 of a DAC or ADC port holds the earliest sample of the cycle.
 
+The response fields of the AXI4-Lite and AXI4 slave ports are reset with
+their valids. They read OKAY, with zero data and ID and RLAST low, until the
+first response.
+
 1.1 AXI4-Lite slave
 -------------------
 

@@ -265,7 +265,11 @@ module kq_host_regs
   end
 
   always_ff @(posedge clk) begin
-    if (state == HOST_ANSWER) begin
+    if (!rst_n) begin
+      s_axil_bresp <= RespOkay;
+      s_axil_rresp <= RespOkay;
+      s_axil_rdata <= '0;
+    end else if (state == HOST_ANSWER) begin
       s_axil_bresp <= answer_resp;
       s_axil_rresp <= answer_resp;
       s_axil_rdata <= answer_rdata;

@@ -694,7 +694,10 @@ module kq_mem_port
   end
 
   always_ff @(posedge clk) begin
-    if (b_load) begin
+    if (!rst_n) begin
+      s_axi_bid   <= '0;
+      s_axi_bresp <= RespOkay;
+    end else if (b_load) begin
       s_axi_bid   <= track_id[track_head];
       s_axi_bresp <= track_resp[track_head];
     end
@@ -741,7 +744,12 @@ module kq_mem_port
   end
 
   always_ff @(posedge clk) begin
-    if (r_load) begin
+    if (!rst_n) begin
+      s_axi_rid   <= '0;
+      s_axi_rdata <= '0;
+      s_axi_rresp <= RespOkay;
+      s_axi_rlast <= 1'b0;
+    end else if (r_load) begin
       s_axi_rid   <= r_head.id;
       s_axi_rdata <= r_head.data;
       s_axi_rresp <= r_head.resp;
