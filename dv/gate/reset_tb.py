@@ -65,6 +65,7 @@ def testbench(top, ports, reset_cycles, check_cycles):
         lines.append(f"  logic [{width - 1}:0] in_{signal(name)};")
     for index, (name, width) in enumerate(outputs):
         lines.append(f"  wire  [{width - 1}:0] out_{index};")
+        lines.append(f"  logic [{width - 1}:0] unknown_bits_{index} = '0;")
     lines += ["", "  int unknown_cycles[" + str(len(outputs)) + "];", "  int failures;", ""]
 
     lines.append(f"  {pin(top)} dut (")
@@ -95,15 +96,23 @@ def testbench(top, ports, reset_cycles, check_cycles):
         "      @(posedge in_clk);",
         "      #1000;",
     ]
-    for index, (name, _) in enumerate(outputs):
-        lines.append(f"      if ($isunknown(out_{index})) unknown_cycles[{index}]++;")
+    for index, (name, width) in enumerate(outputs):
+        lines += [
+            f"      if ($isunknown(out_{index})) begin",
+            f"        unknown_cycles[{index}]++;",
+            f"        for (int bit_index = 0; bit_index < {width}; bit_index++)",
+            f"          if ($isunknown(out_{index}[bit_index])) unknown_bits_{index}[bit_index] = 1'b1;",
+            "      end",
+        ]
     lines += ["    end"]
-    for index, (name, _) in enumerate(outputs):
+
+    # One line per unknown port, with the mask of its unknown bits
+    for index, (name, width) in enumerate(outputs):
         bare = name.lstrip(chr(92))
         lines += [
             f"    if (unknown_cycles[{index}] != 0) begin",
-            f"      $display(\"unknown %s in %0d of %0d cycles\", \"{bare}\", "
-            f"unknown_cycles[{index}], CheckCycles);",
+            f"      $display(\"unknown %s[{width - 1}:0] in %0d of %0d cycles, bits 'h%h\", "
+            f"\"{bare}\", unknown_cycles[{index}], CheckCycles, unknown_bits_{index});",
             "      failures++;",
             "    end",
         ]

@@ -13,14 +13,14 @@ stdcell=$flow/platforms/asap7/verilog/stdcell
 
 # Icarus is capped so that a netlist too large for the machine stops with an
 # error rather than pushing other jobs out of memory.
-memory_kb=$(( ${GATE_MEMORY_GB:-12} * 1024 * 1024 ))
+memory_gb=${GATE_MEMORY_GB:-12}
+memory_kb=$((memory_gb * 1024 * 1024))
 run_limit=${GATE_TIME_LIMIT:-3600}
 
 channel_netlist=$syn/kq_channel/results/asap7/kq_channel/base/1_2_yosys.v
 top_netlist=$syn/kq_top/results/asap7/kq_top/base/1_2_yosys.v
-linked_netlist=$syn/linked/kq_top.v
 
-for file in "$channel_netlist" "$top_netlist" "$linked_netlist"; do
+for file in "$channel_netlist" "$top_netlist"; do
   if [ ! -f "$file" ]; then
     echo "FAIL gate: $file is missing, run make synth first"
     exit 1
@@ -40,9 +40,23 @@ passed=0
 failed=0
 results=()
 
+echo "gate: channel netlist $channel_netlist"
+echo "gate: top netlist $top_netlist"
+
 # =============================================================================
 # Steps
 # =============================================================================
+
+# record <name> <verdict> [text] adds one summary line and counts it.
+record() {
+  results+=("$(printf '%-40s %s' "$1" "$2${3:+  $3}")")
+  echo "${results[-1]}"
+  if [ "$2" = PASS ]; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+}
 
 # simulate <name> <pass line> <testbench> <netlist> <testbench module>
 simulate() {
@@ -57,30 +71,38 @@ simulate() {
       /usr/bin/time -v -a -o "$out/$name.time" \
         timeout "$run_limit" vvp -n "$out/$name.vvp"
   ) >"$log" 2>&1
-  local peak
-  peak=$(awk -F': ' '/Maximum resident/ { if ($2 > m) m = $2 } END { printf "%d", m / 1024 }' \
-    "$out/$name.time" 2>/dev/null)
   local verdict=FAIL
-  if grep -q "^$pass\$" "$log"; then
-    verdict=PASS
-    passed=$((passed + 1))
-  else
-    failed=$((failed + 1))
+  grep -q "^$pass\$" "$log" && verdict=PASS
+  record "$name" $verdict "$(printf '%5d s  %6s MB' $(($(date +%s) - start)) "$(peak_mb "$name")")"
+
+  # every unknown output by name, and the end of a log that has no verdict
+  grep '^unknown ' "$log" | sed 's/^/    /'
+  if ! grep -qE '^(PASS|FAIL) ' "$log"; then
+    tail -5 "$log" | sed 's/^/    /'
   fi
-  results+=("$(printf '%-40s %s  %5d s  %6s MB' "$name" "$verdict" $(($(date +%s) - start)) "$peak")")
-  echo "${results[-1]}"
   [ $verdict = PASS ]
+}
+
+peak_mb() {
+  awk -F': ' '/Maximum resident/ { if ($2 > m) m = $2 } END { printf "%d", m / 1024 }' \
+    "$out/$1.time" 2>/dev/null
 }
 
 # reset_check <name> <netlist> <module>
 reset_check() {
   local bench=$out/$1_tb.sv
   if ! python3 "$root/dv/gate/reset_tb.py" "$2" "$3" "$bench" >/dev/null; then
-    failed=$((failed + 1))
-    results+=("$(printf '%-40s %s' "$1" "FAIL (no testbench)")")
+    record "$1" FAIL "(no testbench)"
     return 1
   fi
   simulate "$1" "PASS gate reset" "$bench" "$2" kq_gate_reset_tb
+}
+
+# link <target> [--only 0] puts the channel netlist into the top netlist.
+link() {
+  local target=$1
+  shift
+  python3 "$root/syn/netlist.py" link "$@" "$top_netlist" "$channel_netlist" "$target"
 }
 
 # kept_units <netlist> lists the kept modules below the netlist's top.
@@ -90,13 +112,73 @@ kept_units() {
 }
 
 # =============================================================================
-# Reset from unknown values
+# Channel alone
 # =============================================================================
 
 reset_check reset_channel "$channel_netlist" kq_channel_syn
+channel_mb=$(peak_mb reset_channel)
 
-if ! reset_check reset_top "$linked_netlist" kq_top; then
-  echo "gate: the linked netlist did not pass, so each kept unit is checked alone"
+# =============================================================================
+# Netlist of the top level
+# =============================================================================
+
+# The full netlist holds eight channels. Its Icarus memory is estimated from
+# the channel run, scaled by netlist size, and the top level with channel 0
+# and seven shells that drive zero is run instead when it would not fit.
+top_bytes=$(stat -c %s "$top_netlist")
+channel_bytes=$(stat -c %s "$channel_netlist")
+full_mb=
+if [ "${channel_mb:-0}" -gt 0 ]; then
+  full_mb=$(((top_bytes + 8 * channel_bytes) * channel_mb / channel_bytes))
+  echo "gate: full linked netlist estimated at $full_mb MB in Icarus, cap $((memory_gb * 1024)) MB"
+fi
+
+full=$out/kq_top_linked.v
+single=$out/kq_top_channel0.v
+if [ -n "$full_mb" ] && [ "$full_mb" -gt $((memory_gb * 1024)) ]; then
+  record reset_top "NOT RUN" "estimated $full_mb MB is above GATE_MEMORY_GB=$memory_gb"
+  record top_pulse "NOT RUN" "estimated $full_mb MB is above GATE_MEMORY_GB=$memory_gb"
+  top=
+elif link "$full"; then
+  top=$full
+else
+  record reset_top FAIL "(no linked netlist)"
+  record top_pulse FAIL "(no linked netlist)"
+  top=
+fi
+
+if [ -n "$top" ]; then
+  reset_check reset_top "$top" kq_top
+  top_reset=$?
+  simulate top_pulse "PASS gate top" "$root/dv/gate/kq_gate_top_tb.sv" "$top" kq_gate_top_tb
+  top_pulse=$?
+else
+  top_reset=1
+  top_pulse=1
+fi
+
+# =============================================================================
+# Top level with channel 0 only
+# =============================================================================
+
+if [ $top_reset -ne 0 ] || [ $top_pulse -ne 0 ]; then
+  echo "gate: the full netlist did not pass, so the top level runs with channel 0 only"
+  if link "$single" --only 0; then
+    [ $top_reset -ne 0 ] && reset_check reset_top_channel0 "$single" kq_top
+    [ $top_pulse -ne 0 ] &&
+      simulate top_pulse_channel0 "PASS gate top" "$root/dv/gate/kq_gate_top_tb.sv" "$single" \
+        kq_gate_top_tb
+  else
+    record top_channel0 FAIL "(no linked netlist)"
+  fi
+fi
+
+# =============================================================================
+# Kept units one by one
+# =============================================================================
+
+# Each unit compiles its whole netlist again, so this runs on request only.
+if [ "${GATE_UNITS:-0}" = 1 ]; then
   for module in $(kept_units "$channel_netlist"); do
     reset_check "reset_unit_${module%%\$*}" "$channel_netlist" "$module"
   done
@@ -105,21 +187,6 @@ if ! reset_check reset_top "$linked_netlist" kq_top; then
     [[ $module == *g_readout\[1\]* ]] && continue
     reset_check "reset_unit_$unit" "$top_netlist" "$module"
   done
-fi
-
-# =============================================================================
-# Directed pulse through the top-level ports
-# =============================================================================
-
-if ! simulate top_pulse "PASS gate top" "$root/dv/gate/kq_gate_top_tb.sv" "$linked_netlist" \
-  kq_gate_top_tb; then
-  # Channels 1 to 7 are replaced by shells that drive zero, so that the netlist
-  # of the top level and channel 0 fits the machine.
-  echo "gate: the linked netlist did not pass, so channel 0 is run alone"
-  python3 "$root/syn/netlist.py" link --only 0 "$top_netlist" "$channel_netlist" \
-    "$out/kq_top_channel0.v" &&
-    simulate top_pulse_channel0 "PASS gate top" "$root/dv/gate/kq_gate_top_tb.sv" \
-      "$out/kq_top_channel0.v" kq_gate_top_tb
 fi
 
 # =============================================================================
