@@ -30,7 +30,7 @@ formal:
 	FORMAL_DIR=$(BUILD)/formal bash scripts/formal.sh
 
 mutants:
-	python3 scripts/mutants.py run
+	python3 scripts/mutants.py run $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
 .PHONY: synth
 synth:

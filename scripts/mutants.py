@@ -21,7 +21,7 @@ from run_tests import printed_something, read_tests, run_command  # noqa: E402
 TABLE = "dv/mutants/mutants.tsv"
 TESTS = "dv/tests/tests.list"
 WORK = Path("build/mutants")
-COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "kind", "status"]
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "kind", "status", "context"]
 COPIED = ["rtl", "dv", "scripts"]
 BUILD_FAILED = 3
 
@@ -187,6 +187,16 @@ def unique_span(line, start, end):
             end += 1
 
 
+def code_text(code):
+    """A masked code line with its white space collapsed, as kept in the table."""
+    return " ".join(code.split())
+
+
+def loose_pattern(text):
+    """Regular expression for text that allows any white space between words."""
+    return r"\s+".join(re.escape(part) for part in text.split())
+
+
 # =============================================================================
 # Table
 # =============================================================================
@@ -198,7 +208,11 @@ def read_table(path):
         reader = csv.DictReader(lines, delimiter="\t", quoting=csv.QUOTE_NONE)
         if reader.fieldnames != COLUMNS:
             raise ValueError(f"{path}: header must be {' '.join(COLUMNS)}")
-        return list(reader)
+        rows = list(reader)
+    for row in rows:
+        if None in row or None in row.values():
+            raise ValueError(f"{path}: row {row['id']} does not have {len(COLUMNS)} fields")
+    return rows
 
 
 def append_rows(path, rows):
@@ -222,11 +236,18 @@ def draw(args):
     rows = read_table(args.table) if Path(args.table).exists() else []
     taken = {(row["file"], row["line"]) for row in rows}
     candidates = {}
-    for path in args.files:
+    units = {}
+    for entry in args.files:
+        unit, _, path = entry.rpartition(":")
+        unit = unit or args.unit
+        if not unit:
+            print(f"ERROR {entry} names no unit, give --unit or unit:path")
+            return 1
         relative = os.path.relpath(path)
         if relative.startswith("..") or relative.split(os.sep)[0] not in COPIED:
             print(f"ERROR {path} is not under {', '.join(COPIED)}")
             return 1
+        units[relative] = unit
         for number, raw, code in candidate_lines(relative, args.kind):
             if (relative, str(number)) not in taken:
                 candidates[f"{relative}:{number}"] = (raw, code)
@@ -241,10 +262,12 @@ def draw(args):
         check=True,
     ).stdout.split()
 
-    prefix = f"{args.unit}_"
-    numbers = [int(row["id"][len(prefix):]) for row in rows
-               if row["id"].startswith(prefix) and row["id"][len(prefix):].isdigit()]
-    next_number = max(numbers, default=0) + 1
+    # Rows are numbered per unit in the order of the draw.
+    counters = {}
+    for row in rows:
+        unit, _, number = row["id"].rpartition("_")
+        if number.isdigit():
+            counters[unit] = max(counters.get(unit, 0), int(number))
     added = []
     for entry in drawn:
         path, number = entry.rsplit(":", 1)
@@ -255,10 +278,11 @@ def draw(args):
         span_start, span_end = unique_span(raw, start, end)
         old = raw[span_start:span_end]
         new = raw[span_start:start] + replacement + raw[end:span_end]
-        added.append({"id": f"{prefix}{next_number:02d}", "unit": args.unit, "file": path,
+        unit = units[path]
+        counters[unit] = counters.get(unit, 0) + 1
+        added.append({"id": f"{unit}_{counters[unit]:02d}", "unit": unit, "file": path,
                       "line": number, "old": old, "new": new, "test": "", "kind": kind,
-                      "status": "active"})
-        next_number += 1
+                      "status": "active", "context": code_text(code)})
 
     append_rows(args.table, added)
     for row in added:
@@ -297,42 +321,86 @@ def run_test(copy, test, log_path):
     return "pass" if status == 0 and printed_something(log_path) else "fail"
 
 
-def run_baseline(test):
-    copy = WORK / f"baseline_{test}"
+def run_baseline(test, work):
+    copy = work / f"baseline_{test}"
     make_copy(copy)
-    result = run_test(copy, test, WORK / f"baseline_{test}.log")
+    result = run_test(copy, test, work / f"baseline_{test}.log")
     shutil.rmtree(copy, ignore_errors=True)
     return result
 
 
-def run_row(row):
+def run_row(row, work):
     started = time.monotonic()
-    verdict = mutate_and_test(row)
-    return verdict, time.monotonic() - started
+    verdict, note = mutate_and_test(row, work)
+    return verdict, note, time.monotonic() - started
 
 
-def mutate_and_test(row):
-    copy = WORK / row["id"]
+def locate(row, root=Path(".")):
+    """Return (line number, None) of the row's line, or (None, reason)."""
+    path = root / row["file"]
+    if not path.is_file():
+        return None, f"{row['file']} is gone"
+    lines = list(masked_lines(path))
+    wanted = row["context"]
+    matches = [number for number, _, code in lines if code_text(code) == wanted]
+    recorded = int(row["line"])
+
+    # A line that moved is followed only where its text is unique in the file.
+    if recorded in matches:
+        number = recorded
+    elif len(matches) == 1:
+        number = matches[0]
+    elif matches:
+        where = ", ".join(str(number) for number in matches)
+        return None, f"line {recorded} moved and its text is on lines {where}"
+    else:
+        return None, f"no line of {row['file']} reads '{wanted}'"
+
+    if not re.search(loose_pattern(row["old"]), lines[number - 1][1]):
+        return None, f"line {number} does not hold '{row['old']}'"
+    return number, None
+
+
+def mutate_and_test(row, work):
+    """Return (verdict, note) of one row, run in its own copy of the tree."""
+    copy = work / row["id"]
     make_copy(copy)
+    number, reason = locate(row, copy)
+    if number is None:
+        shutil.rmtree(copy, ignore_errors=True)
+        return "GONE", reason
+    note = f"now line {number}" if number != int(row["line"]) else ""
     target = copy / row["file"]
-    if not target.is_file():
-        shutil.rmtree(copy, ignore_errors=True)
-        return "GONE"
     lines = target.read_text().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or row["old"] not in lines[index]:
-        shutil.rmtree(copy, ignore_errors=True)
-        return "GONE"
-    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    lines[number - 1] = re.sub(loose_pattern(row["old"]), lambda _: row["new"],
+                               lines[number - 1], count=1)
     target.write_text("\n".join(lines))
 
     # A wall-clock time-out says nothing about the fault, so it is no kill. The
     # bench's own cycle watchdog ends with a failure and does count.
-    result = run_test(copy, row["test"], WORK / f"{row['id']}.log")
+    result = run_test(copy, row["test"], work / f"{row['id']}.log")
     if result == "fail":
         shutil.rmtree(copy, ignore_errors=True)
-        return "KILLED"
-    return {"pass": "SURVIVED", "timeout": "TIMEOUT"}.get(result, "NOBUILD")
+        return "KILLED", note
+    return {"pass": "SURVIVED", "timeout": "TIMEOUT"}.get(result, "NOBUILD"), note
+
+
+def where(args):
+    """List where every active row's line stands now, without running it."""
+    rows = read_table(args.table)
+    lost = 0
+    for row in rows:
+        if row["status"].strip() != "active":
+            continue
+        number, reason = locate(row)
+        if number is None:
+            print(f"GONE {row['id']} ({reason})")
+            lost += 1
+        elif number != int(row["line"]):
+            print(f"MOVED {row['id']} ({row['file']} line {row['line']} now {number})")
+        else:
+            print(f"AT {row['id']} ({row['file']} line {number})")
+    return 1 if lost else 0
 
 
 def run(args):
@@ -344,7 +412,7 @@ def run(args):
         print("0 passed, 1 failed")
         return 1
 
-    WORK.mkdir(parents=True, exist_ok=True)
+    args.work.mkdir(parents=True, exist_ok=True)
     passed = failed = 0
     active = []
     for row in rows:
@@ -355,11 +423,15 @@ def run(args):
             print(f"WAIVED {row['id']} ({status[len('waived:'):].strip()})")
         elif status.startswith("left:"):
             print(f"LEFT {row['id']} ({status[len('left:'):].strip()})")
-        elif status != "active" or not row["line"].isdigit() or not copied_path(row["file"]):
+        elif status != "active" or not row["line"].isdigit() or not copied_path(row["file"]) \
+                or not row["context"] or not row["old"].strip():
             print(f"BADROW {row['id']}")
             failed += 1
         elif row["test"] not in tests:
             print(f"NOTEST {row['id']} (test '{row['test']}' is not listed)")
+            failed += 1
+        elif locate(row)[0] is None:
+            print(f"GONE {row['id']} ({locate(row)[1]})")
             failed += 1
         else:
             active.append(row)
@@ -368,11 +440,11 @@ def run(args):
         # A mutant only counts as killed by a test that passes without it.
         broken = set()
         if not args.no_baseline:
-            baselines = {test: pool.submit(run_baseline, test)
+            baselines = {test: pool.submit(run_baseline, test, args.work)
                          for test in sorted({row["test"] for row in active})}
             for test, job in baselines.items():
                 if job.result() != "pass":
-                    print(f"BASELINE-FAIL {test} (see {WORK}/baseline_{test}.log)")
+                    print(f"BASELINE-FAIL {test} (see {args.work}/baseline_{test}.log)")
                     broken.add(test)
 
         jobs = {}
@@ -381,12 +453,13 @@ def run(args):
                 print(f"UNTESTED {row['id']} ({row['test']} fails unmutated)")
                 failed += 1
             else:
-                jobs[pool.submit(run_row, row)] = row
+                jobs[pool.submit(run_row, row, args.work)] = row
         for job in as_completed(jobs):
             row = jobs[job]
-            verdict, seconds = job.result()
-            print(f"{verdict} {row['id']} ({row['unit']}, {row['kind']}, {row['test']}, "
-                  f"{seconds:.0f} s)", flush=True)
+            verdict, note, seconds = job.result()
+            details = [row["unit"], row["kind"], row["test"], f"{seconds:.0f} s"]
+            print(f"{verdict} {row['id']} ({', '.join(details + ([note] if note else []))})",
+                  flush=True)
             if verdict.startswith("KILLED"):
                 passed += 1
             else:
@@ -407,8 +480,9 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
 
     draw_parser = commands.add_parser("draw", help="append drawn rows to the table")
-    draw_parser.add_argument("--unit", required=True)
-    draw_parser.add_argument("--files", nargs="+", required=True)
+    draw_parser.add_argument("--unit", help="unit of the files given without one")
+    draw_parser.add_argument("--files", nargs="+", required=True,
+                             help="files to draw from, each as path or unit:path")
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--seed", required=True)
     draw_parser.add_argument("--kind", choices=["control", "datapath"],
@@ -417,11 +491,15 @@ def main():
     run_parser = commands.add_parser("run", help="run every active row")
     run_parser.add_argument("ids", nargs="*", help="rows to run (default: all)")
     run_parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    run_parser.add_argument("--work", type=Path, default=WORK,
+                            help="folder for the copies and logs")
     run_parser.add_argument("--no-baseline", action="store_true",
                             help="skip the unmutated run of each test")
 
+    commands.add_parser("locate", help="show where every active row's line is now")
+
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "run": run, "locate": where}[args.command](args)
 
 
 if __name__ == "__main__":
