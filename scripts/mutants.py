@@ -403,6 +403,31 @@ def where(args):
     return 1 if lost else 0
 
 
+def newest_source():
+    """Latest change time of any file that a copy holds."""
+    newest = 0.0
+    for folder in COPIED:
+        for path in Path(folder).rglob("*"):
+            if path.is_file() and not {"build", "__pycache__"} & set(path.parts):
+                newest = max(newest, path.stat().st_mtime)
+    return newest
+
+
+def runner_log(path, command):
+    """Start time, length and result of a test runner log of this command."""
+    try:
+        lines = Path(path).read_text(errors="replace").splitlines()
+        changed = Path(path).stat().st_mtime
+    except OSError:
+        return None
+    closing = re.fullmatch(r"# exit (\S+) after ([0-9.]+) s", lines[-1]) if lines else None
+    if not closing or lines[0] != f"$ {command}":
+        return None
+    seconds = float(closing.group(2))
+    return {"started": changed - seconds, "seconds": seconds,
+            "passed": closing.group(1) == "0" and printed_something(path)}
+
+
 def run(args):
     try:
         rows = read_table(args.table)
@@ -436,34 +461,61 @@ def run(args):
         else:
             active.append(row)
 
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        # A mutant only counts as killed by a test that passes without it.
-        broken = set()
-        if not args.no_baseline:
-            baselines = {test: pool.submit(run_baseline, test, args.work)
-                         for test in sorted({row["test"] for row in active})}
-            for test, job in baselines.items():
-                if job.result() != "pass":
-                    print(f"BASELINE-FAIL {test} (see {args.work}/baseline_{test}.log)")
-                    broken.add(test)
+    # A mutant only counts as killed by a test that passes without it. A pass of
+    # the test runner on the same sources stands in for the unmutated run.
+    baseline = {}
+    newest = newest_source()
+    for test in sorted({row["test"] for row in active}):
+        record = runner_log(args.logs / f"{test}.log", tests[test][0])
+        if args.no_baseline:
+            baseline[test] = "pass"
+        elif record and record["started"] > newest and record["passed"]:
+            print(f"BASELINE {test} (passed in {args.logs}/{test}.log)")
+            baseline[test] = "pass"
 
+    # Longest first, from the runner's last time of each test, so that the
+    # last job to start is a short one.
+    def expected(test):
+        record = runner_log(args.logs / f"{test}.log", tests[test][0])
+        return record["seconds"] if record else tests[test][1]
+
+    needed = sorted({row["test"] for row in active} - set(baseline))
+    work = [(expected(test), 1, test, None) for test in needed]
+    work += [(expected(row["test"]), 0, row["test"], row) for row in active]
+    work.sort(key=lambda item: (-item[0], -item[1]))
+
+    held = {test: [] for test in tests}
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         jobs = {}
-        for row in active:
-            if row["test"] in broken:
-                print(f"UNTESTED {row['id']} ({row['test']} fails unmutated)")
-                failed += 1
+        for _, _, test, row in work:
+            if row is None:
+                jobs[pool.submit(run_baseline, test, args.work)] = (test, None)
             else:
-                jobs[pool.submit(run_row, row, args.work)] = row
+                jobs[pool.submit(run_row, row, args.work)] = (test, row)
+
         for job in as_completed(jobs):
-            row = jobs[job]
-            verdict, note, seconds = job.result()
-            details = [row["unit"], row["kind"], row["test"], f"{seconds:.0f} s"]
-            print(f"{verdict} {row['id']} ({', '.join(details + ([note] if note else []))})",
-                  flush=True)
-            if verdict.startswith("KILLED"):
-                passed += 1
+            test, row = jobs[job]
+            if row is None:
+                baseline[test] = job.result()
+                if baseline[test] != "pass":
+                    print(f"BASELINE-FAIL {test} (see {args.work}/baseline_{test}.log)")
+                finished, held[test] = held[test], []
+            elif test in baseline:
+                finished = [(row, job.result())]
             else:
-                failed += 1
+                held[test].append((row, job.result()))
+                finished = []
+
+            for done_row, (verdict, note, seconds) in finished:
+                if baseline[test] != "pass":
+                    verdict, note = "UNTESTED", f"{test} fails unmutated"
+                details = [done_row["unit"], done_row["kind"], test, f"{seconds:.0f} s"]
+                print(f"{verdict} {done_row['id']} "
+                      f"({', '.join(details + ([note] if note else []))})", flush=True)
+                if verdict == "KILLED":
+                    passed += 1
+                else:
+                    failed += 1
 
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
@@ -495,6 +547,8 @@ def main():
                             help="folder for the copies and logs")
     run_parser.add_argument("--no-baseline", action="store_true",
                             help="skip the unmutated run of each test")
+    run_parser.add_argument("--logs", type=Path, default=Path("build/logs"),
+                            help="test runner logs that can stand in for the unmutated runs")
 
     commands.add_parser("locate", help="show where every active row's line is now")
 
