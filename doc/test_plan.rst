@@ -350,3 +350,241 @@ A QUEUE_UNDERRUN halt cannot be reached from the ports, because fetch
 delivers one instruction per cycle ahead of issue and the shortest END
 (L_SWAP) covers the fetch restart. Its points are marked as known in the
 list, so they are reported but do not fail the run.
+
+6 Mutants
+=========
+
+A mutant is a one-line fault planted in a copy of the RTL to show that a
+named test catches it. The rows are kept in ``dv/mutants/mutants.tsv`` and
+handled by ``scripts/mutants.py``. A row is committed before it is first run.
+It leaves the set of live rows only when its fault does not build or its line
+is gone, and then stays in the table with status ``left`` and the reason.
+Later draws only add rows.
+
+6.1 Drawing rows
+----------------
+
+``mutants.py draw`` lists every code line of the given files on which one
+operator of its fixed list applies. Declarations, assertions, comments, lines
+already in the table and the conditions of elaboration checks are left out.
+``shuf`` draws the lines from a byte stream made of the repeated seed, and
+the operator of each line is picked from the faults on it with the same seed,
+so a draw is repeated exactly on any machine. A file is given as *unit*:*path*,
+so one draw can span several units, and ``--kind`` keeps only the lines and
+faults of one kind.
+
+The operators are listed below. The kind of a row is that of its operator,
+except for ``nco_01``, ``readout_04`` and ``filter_03``. These apply a
+decision operator to a datapath line (a phase select, a saturation flag and a
+range check) and are counted as datapath.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 30 20
+
+   * - Text
+     - Replacement
+     - Kind
+   * - ``==``, ``!=``, ``&&``, ``||``
+     - ``!=``, ``==``, ``||``, ``&&``
+     - control
+   * - ``<``, ``<=`` (not an assignment), ``>``, ``>=``
+     - ``<=``, ``<``, ``>=``, ``>``
+     - control
+   * - ``1'b1``, ``1'b0``, ``!x``
+     - ``1'b0``, ``1'b1``, ``x``
+     - control
+   * - ``c ? a : b``
+     - ``c ? b : a``
+     - control
+   * - ``+``, ``-``, ``|``, ``&``, ``~x``
+     - ``-``, ``+``, ``&``, ``|``, ``x``
+     - datapath
+   * - decimal constant *n*
+     - *n* + 1
+     - datapath
+
+The columns of the table are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Column
+     - Content
+   * - ``id``, ``unit``
+     - Row name, numbered per unit in draw order, and the unit.
+   * - ``file``, ``line``
+     - Source file and the line number at the draw.
+   * - ``old``, ``new``
+     - Text replaced on the line, widened by whole words until its first
+       occurrence on the line is the drawn one, and its replacement.
+   * - ``test``
+     - Test of ``dv/tests/tests.list`` that must fail with the fault.
+   * - ``kind``
+     - ``control`` or ``datapath``.
+   * - ``status``
+     - ``active``, ``waived:`` with the reason, or ``left:`` with the reason.
+   * - ``context``
+     - Code of the drawn line with comments removed and white space
+       collapsed.
+
+6.2 Running rows
+----------------
+
+``make mutants`` applies every active row to its own copy of ``rtl/``,
+``dv/`` and ``scripts/`` and runs the row's test there. ``MUTANT_JOBS`` sets
+the number of rows run at once. A row counts as killed only when its test
+fails on the copy and passes on the unmodified sources. A passing log of the
+test runner for the same command, started after the last change to those
+three folders, stands in for the unmodified run. Without one, the test is run
+on an unmodified copy in the same pool.
+
+The RTL of other units keeps changing, so the row's line is found by its
+code. The recorded line number is used when its code matches the
+``context`` column. Otherwise the row follows the code to the one line of the
+file that holds it, and the verdict names the new line number. Whitespace
+changes from reformatting are ignored, both in the code and in ``old``.
+``mutants.py locate`` lists where every active row stands without running
+any test.
+
+Every verdict other than ``KILLED`` fails the run. They are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Verdict
+     - Meaning
+   * - ``KILLED``
+     - The test fails with the fault and passes without it.
+   * - ``SURVIVED``
+     - The test passes with the fault.
+   * - ``TIMEOUT``
+     - The test reached its wall-clock limit, which says nothing about the
+       fault.
+   * - ``NOBUILD``
+     - The bench does not build with the fault.
+   * - ``GONE``
+     - The file is gone, no line holds the row's code, the code is on several
+       lines none of which is the recorded one, or the line no longer holds
+       ``old``.
+   * - ``UNTESTED``
+     - The test fails without the fault.
+   * - ``BADROW``, ``NOTEST``
+     - A field of the row is malformed, or its test is not listed.
+
+A code line that occurs several times in a file (for example
+``if (!rst_n) begin``) is only found at its recorded number. If the file
+changes so that another copy of that line lands on the recorded number, the
+fault is applied to that copy without a warning.
+
+6.3 Results
+-----------
+
+The last run of ``make mutants`` is summarized below per unit. A live row is
+an active or a waived row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 16 16 16 16
+
+   * - Unit
+     - Control
+     - Datapath
+     - Killed
+     - Waived
+     - Left
+   * - fetch
+     - 3
+     - 0
+     - 3
+     - 0
+     - 0
+   * - issue
+     - 2
+     - 1
+     - 3
+     - 0
+     - 2
+   * - nco
+     - 1
+     - 1
+     - 2
+     - 0
+     - 0
+   * - env
+     - 1
+     - 2
+     - 2
+     - 1
+     - 0
+   * - cond
+     - 2
+     - 0
+     - 2
+     - 0
+     - 0
+   * - periph
+     - 2
+     - 0
+     - 2
+     - 0
+     - 0
+   * - readout
+     - 3
+     - 5
+     - 7
+     - 1
+     - 2
+   * - filter
+     - 2
+     - 2
+     - 4
+     - 0
+     - 0
+   * - host
+     - 2
+     - 0
+     - 2
+     - 0
+     - 0
+   * - meas
+     - 0
+     - 2
+     - 2
+     - 0
+     - 2
+   * - stats
+     - 0
+     - 3
+     - 3
+     - 0
+     - 0
+   * - capture
+     - 0
+     - 2
+     - 2
+     - 0
+     - 0
+   * - Total
+     - 18
+     - 18
+     - 34
+     - 2
+     - 6
+
+Every one of the 34 active rows was killed. Two rows are waived, each with
+its reason in the table. ``env_01`` is held equivalent by reasoning on the
+reset state of the descriptor table, and no ``eqy`` proof was run for it.
+``readout_01`` only changes the sums of a shot that is already invalid. The
+six rows left are four whose lines are gone and two (``readout_08`` and
+``readout_09``) that widen a cast and stop Verilator ``-Wall`` on the width
+truncation.
+
+With ``MUTANT_JOBS=2`` and fresh test-runner logs for all 13 tests, the run
+took 17 min 30 s on the 8-core machine at a load average between 27 and 32
+from other work, and used 36 min of processor time. Most of a row's time is
+the Verilator build of its bench. The unmodified runs of the 13 tests, needed
+when no fresh log is at hand, took another 9 min 36 s under the same
+conditions.

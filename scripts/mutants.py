@@ -235,6 +235,13 @@ def append_rows(path, rows):
 def draw(args):
     rows = read_table(args.table) if Path(args.table).exists() else []
     taken = {(row["file"], row["line"]) for row in rows}
+
+    # A row's line may have moved since its draw, so it is taken where it is now.
+    for row in rows:
+        if row["context"] and row["line"].isdigit() and copied_path(row["file"]):
+            number, _ = locate(row)
+            if number is not None:
+                taken.add((row["file"], str(number)))
     candidates = {}
     units = {}
     for entry in args.files:

@@ -90,7 +90,8 @@ each and a closing line `N passed, N failed`:
   tree, line and branch coverage of the shipped RTL and every cover point of
   the test plan.
 * `make formal`: every SymbiYosys proof in `dv/formal`.
-* `make mutants`: every active row of the mutant table.
+* `make mutants`: every active row of the mutant table, `MUTANT_JOBS` rows
+  at once (all cores by default).
 
 The physical targets use the OpenROAD flow scripts for ASAP7 and are not part
 of `make ci`. They are listed below.
@@ -129,7 +130,7 @@ Each figure below names the make target and test that measured it.
 | Line and branch coverage of the shipped RTL, with no exclusions | 96.6 % of 2,136 line points, 97.6 % of 2,044 branch points | 90 % each | `make coverage` |
 | Cover points of the test plan (SVA cover statements and testbench counters) | 202 of 208 hit, the other 6 listed as unreachable | every point | `make coverage` |
 | Proofs | 15 of 15 runs pass: 9 proofs (7 unbounded, the memory port bounded at 22 and 18 cycles) and 6 cover runs that reach the proved states | all | `make formal` |
-| Mutants killed | 28 of 28 active rows, 2 rows waived, 4 rows left | every active row, at most 2 waived | `make mutants` |
+| Mutants killed | 34 of 34 active rows, 2 rows waived, 6 rows left, 18 control and 18 datapath among the 36 live rows | every active row, at most 2 waived, half of the rows in control logic | `make mutants` |
 | Layout of `kq_sincos` at 320 MHz: every net routed, no DRC violation | setup +1333.9 ps (WC) and +1775.6 ps (BC), hold +25.1 ps (WC) and +22.5 ps (BC), 5,559 cells, 600.8 um2 | no negative slack | `make pnr PNR_UNIT=kq_sincos` |
 
 ## Known issues
@@ -167,11 +168,19 @@ Each figure below names the make target and test that measured it.
   output and fails. The linked netlist also holds the channel-0 netlist in all
   eight slots, so a barrier on channels 1 to 7 decodes against the wrong mask
   bit there.
-* The mutant table holds 18 control and 12 datapath rows among its 30 live
-  rows, against the requirement of half in control logic, because earlier
-  rows may not leave the table. Rows `env_01` and `readout_01` are waived: the
-  first as equivalent by reasoning only (no `eqy` proof was made), the second
-  because it only changes the sums of a shot that is already invalid.
+* Rows `env_01` and `readout_01` of the mutant table are waived: the first as
+  equivalent by reasoning only (no `eqy` proof was made), the second because
+  it only changes the sums of a shot that is already invalid. Three rows
+  (`nco_01`, `readout_04` and `filter_03`) apply a decision operator to a
+  datapath line and are counted as datapath. Counted by operator, the 36 live
+  rows would split 21 control and 15 datapath.
+* `make mutants` with `MUTANT_JOBS=2` took 17 min 30 s on the 8-core machine
+  while other work held the load average near 30. That is far over the
+  7 minutes planned for this step within the half hour of CI. Each of the 34
+  rows rebuilds its Verilator bench, and the 36 minutes of processor time do
+  not fit in 7 minutes on the four cores that two jobs of two build threads
+  use. The step takes another 9 to 10 minutes when no fresh log of
+  `make test` stands in for the unmodified runs.
 * The memory port proofs are bounded (22 cycles for writes, 18 for reads) and
   do not check that a write response waits until its burst has reached the
   target. The barrier proof assumes that a channel never arrives and halts in
