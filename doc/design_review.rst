@@ -350,3 +350,13 @@ are listed below.
        flop, so a DEFAULT write reaches the decisions one cycle after the
        register.
      - ``meas_unit``
+   * - RTL-11
+     - A MODE write that entered host-update mode in cycles *S* - 2 to *S* - 1
+       of an accepted RDO was taken, because the lock saw only the busy window
+       from *S*. The RDO then ran into an invalid shot with no log record.
+     - medium
+     - The arbitration marks each accepted RDO on its input from *S* - 2 to
+       *S*, and MODE is locked while the mark or the busy window is set, so
+       the write is refused (``REG_LOCKED``) and the RDO runs normally.
+     - ``meas_update_lock`` (every write cycle from *S* - 6 to *W* + 2),
+       ``meas_unit``, the ``kq_rdo_arb`` proof

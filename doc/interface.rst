@@ -365,8 +365,9 @@ Offset         Name          Access  Reset   Description
 0x50 + 0x20 s  CHARGE_s      RW      0       3:0 filter length k (0 to 8), 8 polarity, 31:16 dwell
 =============  ============  ======  ======  ======================================================
 
-A write that sets MODE bit 1 while the input is busy completes with SLVERR
-(``REG_LOCKED``). Values of *h* above 16 and *k* above 8 are refused
+MODE is also locked from cycle *S* - 2 of every accepted RDO on the input, so
+a write that would enter host-update mode under a committed RDO completes with
+SLVERR (``REG_LOCKED``) (specification section 7.5). Values of *h* above 16 and *k* above 8 are refused
 (``REG_VALUE``).
 
 3.8 Measurement (0x3000)

@@ -742,7 +742,7 @@ instruction that starts in cycle *W* + L_RESULT.
 An input is busy from the start cycle of an accepted RDO to the window's last
 cycle *W*, and its window counts as scheduled or open for the refusal of a
 readout clear (section 4.2) and for the locks of section 9.3 in the same
-cycles. An RDO is rejected when its input is busy in its start cycle or in
+cycles. The MODE register is locked from cycle *S* - 2 (section 7.5). An RDO is rejected when its input is busy in its start cycle or in
 reset in cycle *S* - 2 (``RDO_BUSY``), when a lower channel announces an RDO
 for the same input in the same cycle (``RDO_COLLISION``), or when the input is
 in host-update mode in cycle *S* - 2 (``RDO_UPDATE_MODE``). A collision is
@@ -837,9 +837,30 @@ because it opens on the cleared phase. An invalid shot is delivered with its inv
 --------------------------------------
 
 The weight memory of an input can be written only while the input is in
-host-update mode. Entering the mode is refused while the input is busy
-(``REG_LOCKED``), and an RDO for an input in the mode is rejected. The readout
-reset command ends a scheduled or open window with an invalid result and holds
+host-update mode, which is bit 1 of the input's MODE register. An RDO for an
+input in the mode is rejected (section 7.1). The arbitration sees a MODE
+write in the cycle *C* + 1 in which it reaches its register, so the input is
+in the mode in cycle *S* - 2 when the last MODE write accepted up to cycle
+*S* - 4 set bit 1.
+
+Once the arbitration has accepted an RDO, the MODE register of its input is
+locked from cycle *S* - 2 to cycle *S*, even when the RDO is cancelled later,
+and then for as long as the input is busy. A MODE write refused by the lock
+completes with SLVERR, changes neither bit and is logged (``REG_LOCKED``), and
+the RDO runs normally. The table below gives the outcome of a MODE write that
+sets bit 1, accepted in cycle *C*, against an RDO that the input would
+otherwise accept and that starts in cycle *S*.
+
+=========================  ======================================  ========================
+Write accepted in *C*      MODE write                              RDO
+=========================  ======================================  ========================
+*C* <= *S* - 4             takes effect                            rejected
+                                                                   (``RDO_UPDATE_MODE``)
+*S* - 3 <= *C* <= *W* - 1  refused (``REG_LOCKED``)                accepted, runs normally
+*C* >= *W*                 takes effect                            accepted, runs normally
+=========================  ======================================  ========================
+
+The readout reset command ends a scheduled or open window with an invalid result and holds
 the input in reset for 16 cycles, during which a weight access completes with
 SLVERR (``SOFT_RESET``) and an RDO for the input is rejected (``RDO_BUSY``).
 
@@ -1008,16 +1029,20 @@ locked setting completes with SLVERR, changes nothing and is logged
 (``REG_LOCKED``). A lock is judged in cycle *C* + 1, when the write reaches
 its register. The locks are listed below.
 
-=======================================  =========================================
+=======================================  ==============================================
 Setting                                  Locked while
-=======================================  =========================================
+=======================================  ==============================================
 skew, RF/DC mode, slew rate              the channel is busy
 active bank select                       the channel is busy or a swap is armed
 envelope count                           any channel is busy or being primed
 trigger filter width                     a channel waits in SYNC on the trigger
-RO_DELAY, input mode, readout NCO
-frequency, discrimination sets           the input has a window scheduled or open
-=======================================  =========================================
+RO_DELAY, readout NCO frequency,
+discrimination sets                      the input has a window scheduled or open
+input MODE (mode and host-update bits)   from cycle *S* - 2 of every RDO the
+                                         arbitration accepts on the input, and
+                                         while the input has a window scheduled
+                                         or open (section 7.5)
+=======================================  ==============================================
 
 Coefficients of the matrix, offsets, FIR and IIR can be written at any time and
 take effect at once.

@@ -59,6 +59,9 @@ log records with the model, and fails on any assertion of the bound checkers.
        NumPy.
    * - ``meas_unit``, ``stats_model``
      - RDO arbitration, the outcome register and the readout statistics.
+   * - ``meas_update_lock``
+     - A MODE write entering host-update mode in every cycle from *S* - 6 to
+       *W* + 2 of one RDO, against the measurement unit and a readout input.
    * - ``capture_exact``, ``capture_drain``
      - Capture records against a ring model, and the drain after a reset.
    * - ``top_instr_pulse``, ``top_stap``, ``top_stp_wrap``, ``top_freq_change``

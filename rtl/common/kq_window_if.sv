@@ -15,6 +15,9 @@ interface kq_window_if;
   // ends the scheduled or open window, as a readout reset does
   logic                      cut;
 
+  // an accepted RDO between its arbitration and its start cycle
+  logic                      committed;
+
   // input state, from the demodulator
   logic                      busy_ahead;
   logic                      update_mode;
@@ -27,6 +30,7 @@ interface kq_window_if;
       output window,
       output tag,
       output cut,
+      output committed,
       input busy_ahead,
       input update_mode,
       input in_reset
@@ -38,6 +42,7 @@ interface kq_window_if;
       input window,
       input tag,
       input cut,
+      input committed,
       output busy_ahead,
       output update_mode,
       output in_reset

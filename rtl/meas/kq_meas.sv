@@ -97,6 +97,7 @@ module kq_meas
   logic      [   WindowWidth-1:0] window_length[    NumInputs];
   logic      [      TagWidth-1:0] window_tag   [    NumInputs];
   logic      [     NumInputs-1:0] window_cut;
+  logic      [     NumInputs-1:0] window_committed;
   logic      [   NumChannels-1:0] rejected;
   logic      [   NumChannels-1:0] event_valid;
   err_code_e                      event_code   [  NumChannels];
@@ -123,6 +124,7 @@ module kq_meas
       .start_window(window_length),
       .start_tag   (window_tag),
       .cut_window  (window_cut),
+      .committed   (window_committed),
       .refuse      (refuse),
       .rejected    (rejected),
       .event_valid (event_valid),
@@ -137,6 +139,7 @@ module kq_meas
     assign windows[i].window     = window_length[i];
     assign windows[i].tag        = window_tag[i];
     assign windows[i].cut        = window_cut[i];
+    assign windows[i].committed  = window_committed[i];
   end
 
   // ===========================================================================

@@ -33,6 +33,7 @@ module kq_rdo_arb
     output logic [   WindowWidth-1:0] start_window[NumInputs],
     output logic [      TagWidth-1:0] start_tag   [NumInputs],
     output logic [     NumInputs-1:0] cut_window,
+    output logic [     NumInputs-1:0] committed,
 
     // invalid writes and events, in the start cycle
     output logic      [ NumResultBits-1:0] refuse,
@@ -272,5 +273,16 @@ module kq_rdo_arb
   end
 
   assign cut_window = cut_q;
+
+  // Every accepted RDO from S-2 to S, cancelled or not, for the MODE lock of
+  // its input.
+  always_comb begin
+    for (int i = 0; i < NumInputs; i++) begin
+      committed[i] = 1'b0;
+      for (int s = 0; s < NumStages; s++) begin
+        committed[i] |= slot_q[s][i].valid;
+      end
+    end
+  end
 
 endmodule

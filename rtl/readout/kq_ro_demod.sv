@@ -59,6 +59,7 @@ module kq_ro_demod
       .rst_n        (rst_n),
       .regs         (regs),
       .busy         (busy),
+      .committed    (window.committed),
       .in_reset     (in_reset),
       .charge_mode  (charge_mode),
       .update_mode  (update_mode),

@@ -13,6 +13,7 @@ module kq_ro_regs
 
     // input state
     input logic busy,
+    input logic committed,
     input logic in_reset,
 
     // settings
@@ -71,6 +72,7 @@ module kq_ro_regs
   logic                       decoded;
   logic                       setting;
   logic                       bad_value;
+  logic                       locked;
   logic                       refused;
   logic                       write_ok;
   logic                       mode_write;
@@ -128,7 +130,10 @@ module kq_ro_regs
     end
   end
 
-  assign refused    = decoded && regs.write && setting && (busy || bad_value);
+  // MODE is also locked from the arbitration of an RDO on to its start, so
+  // that the RDO never meets host-update mode it was not rejected for.
+  assign locked     = busy || (committed && offset == OffsetMode);
+  assign refused    = decoded && regs.write && setting && (locked || bad_value);
   assign write_ok   = decoded && regs.write && !refused;
   assign mode_write = write_ok && (offset == OffsetMode);
   assign cmd_write  = write_ok && (offset == OffsetCmd);
@@ -280,7 +285,7 @@ module kq_ro_regs
     end else begin
       regs.ack <= decoded;
       regs.error <= refused;
-      regs.error_code <= !refused ? ERR_NONE : busy ? ERR_REG_LOCKED : ERR_REG_VALUE;
+      regs.error_code <= !refused ? ERR_NONE : locked ? ERR_REG_LOCKED : ERR_REG_VALUE;
       regs.rdata <= (decoded && !regs.write) ? read_value : '0;
     end
   end

@@ -31,6 +31,7 @@ module kq_rdo_arb_formal
   logic      [   WindowWidth-1:0] start_window[  NumInputs];
   logic      [      TagWidth-1:0] start_tag   [  NumInputs];
   logic      [     NumInputs-1:0] cut_window;
+  logic      [     NumInputs-1:0] committed;
   logic      [ NumResultBits-1:0] refuse;
   logic      [   NumChannels-1:0] rejected;
   logic      [   NumChannels-1:0] event_valid;
@@ -62,6 +63,7 @@ module kq_rdo_arb_formal
       .start_window(start_window),
       .start_tag   (start_tag),
       .cut_window  (cut_window),
+      .committed   (committed),
       .refuse      (refuse),
       .rejected    (rejected),
       .event_valid (event_valid),
@@ -112,20 +114,32 @@ module kq_rdo_arb_formal
   // ===========================================================================
 
   logic [NumChannels-1:0] rejected_due[StartDelay];
+  logic [NumInputs-1:0] accepted_due[StartDelay];
+  logic [NumInputs-1:0] accepted_any;
   logic [NumResultBits-1:0] announced_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int n = 0; n < StartDelay; n++) begin
         rejected_due[n] <= '0;
+        accepted_due[n] <= '0;
       end
       announced_last <= '0;
     end else begin
       rejected_due[0] <= announce & ~u_dut.accept;
+      accepted_due[0] <= accepts_on_input;
       for (int n = 1; n < StartDelay; n++) begin
         rejected_due[n] <= rejected_due[n-1];
+        accepted_due[n] <= accepted_due[n-1];
       end
       announced_last <= announced_bits;
+    end
+  end
+
+  always_comb begin
+    accepted_any = '0;
+    for (int n = 0; n < StartDelay; n++) begin
+      accepted_any |= accepted_due[n];
     end
   end
 
@@ -144,6 +158,9 @@ module kq_rdo_arb_formal
       assert (accepted_twice == '0);
       assert (own_ahead == announced_last);
       assert (rejected == rejected_due[StartDelay-1]);
+
+      // every accepted RDO marks its input from S-2 to S
+      assert (committed == accepted_any);
     end
   end
 

@@ -50,6 +50,7 @@ package kq_meas_ref_pkg;
     logic [WindowWidth-1:0]    start_window[NumInputs];
     logic [TagWidth-1:0]       start_tag[NumInputs];
     logic [NumInputs-1:0]      cut_window;
+    logic [NumInputs-1:0]      committed;
     bits_t                     valid;
     bits_t                     value;
     bits_t                     invalid;
@@ -197,6 +198,14 @@ package kq_meas_ref_pkg;
           out.start_disc[rdos[k].input_index]   = rdos[k].disc;
           out.start_window[rdos[k].input_index] = rdos[k].window;
           out.start_tag[rdos[k].input_index]    = rdos[k].tag;
+        end
+      end
+
+      // Accepted RDOs from S-2 to S, cancelled or not
+      out.committed = '0;
+      foreach (rdos[k]) begin
+        if (rdos[k].accepted && rdos[k].start >= now && rdos[k].start <= now + 2) begin
+          out.committed[rdos[k].input_index] = 1'b1;
         end
       end
 

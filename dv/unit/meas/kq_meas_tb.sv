@@ -91,6 +91,7 @@ module kq_meas_tb;
   logic      [   WindowWidth-1:0] window_length[   NumInputs];
   logic      [      TagWidth-1:0] window_tag   [   NumInputs];
   logic      [     NumInputs-1:0] window_cut;
+  logic      [     NumInputs-1:0] window_committed;
 
   logic      [  NumMeasLanes-1:0] lane_valid;
   err_code_e                      lane_code    [NumMeasLanes];
@@ -109,6 +110,7 @@ module kq_meas_tb;
     assign window_length[i]       = windows[i].window;
     assign window_tag[i]          = windows[i].tag;
     assign window_cut[i]          = windows[i].cut;
+    assign window_committed[i]    = windows[i].committed;
     assign windows[i].busy_ahead  = busy_ahead[i];
     assign windows[i].update_mode = update_mode[i];
     assign windows[i].in_reset    = in_reset[i];
@@ -183,6 +185,7 @@ module kq_meas_tb;
       out.start_tag[i]    = window_tag[i];
     end
     out.cut_window = window_cut;
+    out.committed  = window_committed;
     out.lane_valid = lane_valid;
     for (int m = 0; m < NumMeasLanes; m++) begin
       out.lane_code[m]   = lane_code[m];
@@ -236,6 +239,9 @@ module kq_meas_tb;
 
     if (seen.cut_window !== expected.cut_window) begin
       fail($sformatf("window cuts %b, expected %b", seen.cut_window, expected.cut_window));
+    end
+    if (seen.committed !== expected.committed) begin
+      fail($sformatf("committed inputs %b, expected %b", seen.committed, expected.committed));
     end
     if (seen.start !== expected.start) begin
       fail($sformatf("window starts %b, expected %b", seen.start, expected.start));

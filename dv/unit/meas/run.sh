@@ -6,8 +6,14 @@
 set -uo pipefail
 
 here=dv/unit/meas
-build=${BUILD_DIR:-build/unit/meas}
 bench=kq_meas_tb
+name=meas_unit
+if [ "${1:-}" = "--update-lock" ]; then
+  bench=kq_update_lock_tb
+  name=meas_update_lock
+  shift
+fi
+build=${BUILD_DIR:-build/unit/meas}/$bench
 
 # Build
 mkdir -p "$build"
@@ -17,7 +23,7 @@ if ! verilator --binary ${KQ_COVERAGE_DIR:+--coverage-line --coverage-user} --ti
   $here/$bench.vlt -f $here/$bench.f $here/$bench.sv \
   >"$build/build.log" 2>&1; then
   cat "$build/build.log"
-  echo "FAIL meas_unit: build"
+  echo "FAIL $name: build"
   exit 3
 fi
 
@@ -32,7 +38,7 @@ for seed in "$@"; do
 done
 
 if [ $# -eq 0 ] || [ $failed -ne 0 ]; then
-  echo "FAIL meas_unit: $failed of $# seeds failed"
+  echo "FAIL $name: $failed of $# seeds failed"
   exit 1
 fi
-echo "PASS meas_unit: $# seeds"
+echo "PASS $name: $# seeds"

@@ -147,6 +147,7 @@ module kq_ro_demod_tb;
     window_bus.window     = '0;
     window_bus.tag        = '0;
     window_bus.cut        = 1'b0;
+    window_bus.committed  = 1'b0;
     reg_bus.valid         = 1'b0;
     reg_bus.write         = 1'b0;
     reg_bus.addr          = '0;
