@@ -570,6 +570,9 @@ module kq_ro_demod
   // Stage 8: result
   // ===========================================================================
 
+  // The integrators idle in charge sensing and still hold the sums of an
+  // earlier window, so a charge-sensing result carries zero sums.
+
   logic invalid_7;
 
   assign invalid_7 = invalid_q[7] || (!tail_settings_q.charge && out_of_range);
@@ -590,8 +593,8 @@ module kq_ro_demod
         result.tag        <= tail_settings_q.tag;
         result.invalid    <= invalid_7;
         result.value      <= !invalid_7 && (tail_settings_q.charge ? blip : outcome);
-        result.sum_i      <= sum_i;
-        result.sum_q      <= sum_q;
+        result.sum_i      <= tail_settings_q.charge ? '0 : sum_i;
+        result.sum_q      <= tail_settings_q.charge ? '0 : sum_q;
       end
     end
   end

@@ -263,7 +263,7 @@ def shot_value(mode, config, samples, weights, phases):
         x, config.length_log2, config.threshold, config.polarity, config.dwell
     )
     invalid = full_scale or short
-    return (0 if invalid else outcome), invalid, None, None
+    return (0 if invalid else outcome), invalid, 0, 0
 
 
 # =============================================================================
