@@ -163,6 +163,8 @@ module kq_capture
   logic                     read_en;
   logic [FifoAddrWidth-1:0] read_addr;
   logic [ FifoPtrWidth-1:0] read_ptr;
+  logic [ CapDataWidth-1:0] read_data;
+  logic                     read_once_q;
 
   kq_cap_admit u_admit (
       .clk         (clk),
@@ -193,11 +195,23 @@ module kq_capture
       .clk       (clk),
       .read_en   (read_en),
       .read_addr (read_addr),
-      .read_data (m_axi_wdata),
+      .read_data (read_data),
       .write_en  (write_en),
       .write_addr(write_addr),
       .write_data(write_data)
   );
+
+  // The macro output is unknown until its first read, so WDATA is held at
+  // zero until then to leave every port known after reset.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_once_q <= 1'b0;
+    end else if (read_en) begin
+      read_once_q <= 1'b1;
+    end
+  end
+
+  assign m_axi_wdata = read_once_q ? read_data : '0;
 
   // ===========================================================================
   // Burst engine
