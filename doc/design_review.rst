@@ -360,3 +360,17 @@ are listed below.
        the write is refused (``REG_LOCKED``) and the RDO runs normally.
      - ``meas_update_lock`` (every write cycle from *S* - 6 to *W* + 2),
        ``meas_unit``, the ``kq_rdo_arb`` proof
+   * - RTL-12
+     - The specification left four capture cases open: the numbering of
+       record tags, SI and SQ of a charge-sensing record, whether the invalid
+       write of a rejected or cancelled RDO makes a record, and which of a cut
+       and a readout reset logs an RDO hit by both. A charge-sensing result
+       carried the integrator sums of an earlier reflectometry window into its
+       capture record and into the statistics sums.
+     - medium
+     - A charge-sensing result carries zero sums. Sections 5.4 and 9.4 fix the
+       tag count per bit, the records made by ended and never-run RDOs, the
+       sums of an ended window and the first cancellation as the one that
+       logs.
+     - ``readout_exact`` (charge sums compared), ``meas_unit`` (tags),
+       ``top_rdo_cut``, ``top_ro_reset_commit``, ``top_cap_cut``

@@ -453,8 +453,15 @@ Every invalid write is delivered L_DELIVER cycles after it. A window that is
 ended yields one result through the normal result path, with its invalid flag
 set and value 0, so a result whose window had already closed is not affected.
 A cancelled RDO still sets its pending flag and takes its tag in *S*. An RDO
-that was rejected has already written its bit and is not cancelled again, and
-an RDO hit by both a cut and a readout reset is written and logged once.
+that was rejected has already written its bit and is not cancelled again.
+
+An RDO hit by both a cut and a readout reset is written and logged once, with
+``RDO_CUT``, by the cancellation that reaches it first. When either of them
+matches a row of the table in which the window never opened, that row applies
+and the measurement unit logs the RDO in *S*. Otherwise the window ends in the
+earlier of cycles *H* + 3 and *R*, the readout logs the RDO in that cycle and
+writes the bit eight cycles later, and the later cancellation finds the window
+closed. The readout reset still holds the input in reset for its 16 cycles.
 
 A cut RDO stops making its input busy for RDOs announced from cycle *H* + 2
 on. While the input is in reset, RDOs are rejected as section 7.1 describes.
@@ -1054,10 +1061,11 @@ The capture engine writes records into a ring buffer in host memory through
 the AXI4 master. A record is 32 bytes (two 128-bit beats) and is written at
 byte offset WPTR from the ring base, so the ring holds SIZE / 32 records. The
 ring base is aligned to the ring size, which is a power of two from 4 KB to
-4 GB. The engine advances WPTR by 32 only after every beat of the record has
-been answered OKAY, in record order. The host frees space by advancing RPTR.
-The ring is full when ``(WPTR + 32 - RPTR) mod SIZE`` is 0, so one record slot
-always stays empty.
+4 GB. The host frees space by advancing RPTR. The ring is full when
+``(WPTR + 32 - RPTR) mod SIZE`` is 0, so one record slot always stays empty.
+
+9.4.1 Records
+~~~~~~~~~~~~~
 
 Beat 0 of a record (the lower address) holds the header listed below.
 
@@ -1065,7 +1073,8 @@ Beat 0 of a record (the lower address) holds the header listed below.
 Bits     Field       Description
 =======  ==========  =====================================================================
 47:0     time        raw: ADC cycle of the record's first sample; result: cycle *W* of
-                     the window's last sample
+                     the window's last sample, or the cycle in which a cut or a readout
+                     reset ended the window (section 5.4)
 49:48    kind        1 raw samples, 2 integrated result
 50       input       readout input
 55:51    bit         result bit of the window
@@ -1079,26 +1088,112 @@ Bits     Field       Description
 Beat 1 holds the payload. A raw record carries up to eight consecutive samples
 of one window, the first in bits 15:0, with unused samples zero. An integrated
 record carries SI sign-extended to 64 bits in bits 63:0 and SQ in bits
-127:64.
+127:64. SI and SQ are the sums of section 7.2 over the samples that the window
+took in, saturated as there, so they are zero for a window that ended before
+its first sample. A charge-sensing record carries SI and SQ of zero.
 
 With raw capture enabled for an input, every window of that input is cut into
 records of eight samples (four ADC cycles), and a final partial record carries
-fewer. With integrated capture enabled, every result written by either input
-produces one record in its write cycle. Records pass through a 64-entry FIFO of
-128-bit beats. A record that does not fit into the FIFO or the ring is dropped
-whole, the DROPS counter increments, and the first drop after capture was
-enabled or the counter was cleared is logged (``CAPTURE_OVERFLOW``). The
-readout never waits for capture.
+fewer. A window that a cut or a readout reset ends in cycle *E* takes in the
+samples of ADC cycles up to *E* (section 5.4), and its last raw record carries
+the samples left over. A window ended before its first sample makes no raw
+record. Raw capture enabled by a CTRL write accepted in cycle *C* while a
+window is open starts with the sample of ADC cycle *C* + 1, with its index.
+
+With integrated capture enabled, every result that a readout input writes
+produces one record in its write cycle. That includes the invalid result of a
+window that a cut or a readout reset ended, even before the window opened. The
+invalid write that the measurement unit makes itself, for a rejected RDO or an
+RDO cancelled before its start (the rows of section 5.4 with the bit written
+in *S*), produces no record, because no input ran that RDO.
+
+Every result bit has a 4-bit tag, 0 after ``rst_n``. Each RDO that owns a bit
+(section 7.1) adds one to the bit's tag, modulo 16, in its start cycle and
+carries the new value, so the first RDO on a bit after reset has tag 1.
+Rejected and cancelled owners count as well, and a collision that leaves an
+RDO without the bit does not. Every record of one window carries the tag of
+its RDO. START, the readout reset and the capture reset leave the tags alone.
+A gap in the tags of the integrated records of one bit therefore marks an RDO
+that no input ran, or a dropped record.
+
+9.4.2 Admission and drops
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A raw record completes one cycle after the ADC cycle of its last sample, and
+an integrated record in the result's write cycle. Records that complete in one
+cycle are admitted in source order (raw input 0, raw input 1, result input 0,
+result input 1), and that is their order in the ring. Admitted records wait
+in a staging queue of eight records for the write port of a 64-entry FIFO of
+128-bit beats. The queue writes the header of its oldest record in a cycle in
+which it holds a record, did not write a header in the cycle before and no
+drain is in progress, and the payload in the next cycle. A record admitted in
+cycle *t* can be written from cycle *t* + 1. A beat leaves the FIFO in the
+cycle before it is first offered on the W channel.
+
+A record that completes in cycle *t* is admitted only if every condition below
+holds, counting the records of cycle *t* ahead of it in source order.
+Otherwise it is dropped whole, the DROPS counter increments, and the first
+drop after capture was enabled or the counter was cleared is logged
+(``CAPTURE_OVERFLOW``). The readout never waits for capture.
+
+* The engine accepts records: no drain is in progress, the engine is not
+  stopped, and a drain did not end in cycle *t* - 1. A capture reset accepted
+  in cycle *C* stops admission from cycle *C* + 3, and an error response
+  accepted in cycle *e* from cycle *e* + 1.
+* Fewer than 32 records are held in the staging queue and the FIFO together.
+  A record is held from its admission until the cycle in which its second beat
+  is first offered on the W channel, which frees it for admission in that same
+  cycle.
+* Fewer than eight records are in the staging queue. A record counts there
+  from the cycle after its admission up to the cycle its header is written.
+* A free slot stays in the ring after the record, with every record admitted
+  before it counted as written and with RPTR as it stood in cycle *t* - 2.
+  An RPTR write accepted in cycle *C* therefore counts from cycle *C* + 4.
+
+9.4.3 Bursts, WPTR and status
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The engine writes INCR bursts of 16-byte beats of up to 16 beats that never
-cross a 4 KB boundary and keeps up to four bursts in flight. A write response
-other than OKAY stops the engine (``CAPTURE_WRITE`` logged, status error set).
-The capture reset command and the error stop both drain the engine: no new
-address is issued, every burst whose address was accepted is completed with
-WSTRB zero for the beats not yet sent, and every outstanding response is
-accepted before the status reports the engine idle. The capture reset then
-sets WPTR to zero and clears the FIFO. While the drain is in progress a write
-to a capture register other than CMD completes with SLVERR (``SOFT_RESET``).
+cross a 4 KB boundary and keeps up to four bursts in flight. A burst always
+holds whole records, in ring order. Every burst uses ID 0, so its responses
+come back in order. WPTR advances by the burst's length (16 (AWLEN + 1)
+bytes) in the cycle after the B handshake of a response OKAY, unless a drain
+is in progress or the engine is stopped. Since a register read returns the
+value of cycle *C* + 1, a WPTR read accepted in *C* covers every B handshake
+up to cycle *C*. How records are grouped into bursts, and so the steps of
+WPTR, depends on the arrival of records and the slave's timing. The host can
+rely on WPTR moving only over whole records whose every beat was answered
+OKAY, in ring order.
+
+STATUS bit 0 (idle) is set in cycle *t* when all of the following hold. A
+STATUS read accepted in *C* returns the state of cycle *C* + 1.
+
+* No drain is in progress, and no capture reset was accepted in cycle *t* - 2.
+* No raw record is open. A raw record is open from two cycles after the ADC
+  cycle of its first sample until it completes.
+* Every record admitted before cycle *t* has been written and the B handshake
+  of its burst took place before cycle *t*.
+
+9.4.4 Drain and errors
+~~~~~~~~~~~~~~~~~~~~~~
+
+A write response other than OKAY stops the engine (``CAPTURE_WRITE`` logged,
+status error set). The capture reset command and the error stop both drain the
+engine: no new address is issued, every burst whose address was accepted is
+completed with WSTRB zero for the beats not yet sent, and every outstanding
+response is accepted before the status reports the engine idle. The drain is
+in progress from cycle *C* + 3 of a capture reset accepted in cycle *C*, or
+from cycle *e* + 1 of an error response accepted in cycle *e*, to the cycle in
+which its last address, beat and response handshakes are complete. That is
+the first cycle of the drain when nothing is outstanding, and a second
+capture reset accepted two cycles before that cycle extends the drain by one
+cycle. A response accepted during
+the drain never moves WPTR. The drain ends by discarding every
+record still staged or in the FIFO, without counting it as a drop. The capture
+reset then sets WPTR to zero. After an error stop WPTR keeps its value, and once
+the stop is cleared the engine writes the next record at WPTR. While the drain
+is in progress a write to a capture register other than CMD completes with
+SLVERR (``SOFT_RESET``).
 
 10 Errors
 =========
