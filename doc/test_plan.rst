@@ -63,7 +63,9 @@ log records with the model, and fails on any assertion of the bound checkers.
      - A MODE write entering host-update mode in every cycle from *S* - 6 to
        *W* + 2 of one RDO, against the measurement unit and a readout input.
    * - ``capture_exact``, ``capture_drain``
-     - Capture records against a ring model, and the drain after a reset.
+     - Capture records against a ring model, and the drain after a reset. A
+       bound checker compares every admission, WPTR step and idle status with
+       the rules of the specification, here and in the top-level tests.
    * - ``top_instr_pulse``, ``top_stap``, ``top_stp_wrap``, ``top_freq_change``
      - Every pulse instruction, amplitude and phase together, phase wraps and
        a frequency change mid-pulse on a wrapping frame.

@@ -21,6 +21,7 @@ dv/sva/kq_stats_chk.sv
 dv/sva/kq_charge_sense_chk.sv
 dv/sva/kq_capture_chk.sv
 dv/sva/kq_cap_admit_chk.sv
+dv/sva/kq_cap_rule_chk.sv
 dv/sva/kq_axi_master_chk.sv
 dv/sva/kq_cover_top.sv
 dv/sva/kq_cover_cond.sv

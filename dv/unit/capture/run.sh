@@ -17,7 +17,7 @@ sources=(rtl/capture/kq_capture_pkg.sv)
 for file in rtl/capture/*.sv; do
   [ "$file" = rtl/capture/kq_capture_pkg.sv ] || sources+=("$file")
 done
-checkers=(dv/sva/kq_capture_chk.sv dv/sva/kq_cap_admit_chk.sv)
+checkers=(dv/sva/kq_capture_chk.sv dv/sva/kq_cap_admit_chk.sv dv/sva/kq_cap_rule_chk.sv)
 
 # Build
 mkdir -p "$build"
