@@ -57,6 +57,10 @@ log records with the model, and fails on any assertion of the bound checkers.
    * - ``readout_exact``, ``readout_agreement``
      - Demodulator and discriminator against an exact model and against
        NumPy.
+   * - ``readout_end``
+     - A window ended by a readout reset or a cut in every cycle from *S* + 1
+       to *W* + 2: samples taken in up to the end cycle, one invalid result
+       eight cycles later, zero sums before the window opens, one ``RDO_CUT``.
    * - ``meas_unit``, ``stats_model``
      - RDO arbitration, the outcome register and the readout statistics.
    * - ``meas_update_lock``

@@ -8,15 +8,17 @@ set -uo pipefail
 check=$1
 shift
 build=${BUILD_DIR:-build/readout_tb}/$check
-bench=$build/obj/Vkq_ro_demod_tb
+top=kq_ro_demod_tb
+[ "$check" = end ] && top=kq_ro_end_tb
+bench=$build/obj/V$top
 here=dv/unit/readout
 
 # Build
 mkdir -p "$build"
 if ! verilator --binary ${KQ_COVERAGE_DIR:+--coverage-line --coverage-user} --timing --assert -Wall \
   --x-initial unique --x-assign unique -j 2 \
-  --Mdir "$build/obj" --top-module kq_ro_demod_tb \
-  $here/kq_ro_demod_tb.vlt -f $here/kq_ro_demod_tb.f $here/kq_ro_demod_tb.sv \
+  --Mdir "$build/obj" --top-module $top \
+  $here/$top.vlt -f $here/kq_ro_demod_tb.f $here/$top.sv \
   >"$build/build.log" 2>&1; then
   cat "$build/build.log"
   echo "FAIL readout_$check: build"
@@ -32,6 +34,9 @@ case $check in
   agreement)
     python3 $here/ro_agreement.py --bench "$bench" --work "$build" \
       --cases dv/tests/cases/readout_shots.txt "$@"
+    ;;
+  end)
+    "$bench" +verilator+rand+reset+2 "$@"
     ;;
   *)
     echo "FAIL readout_$check: unknown check"
