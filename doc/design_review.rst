@@ -372,5 +372,6 @@ are listed below.
        tag count per bit, the records made by ended and never-run RDOs, the
        sums of an ended window and the first cancellation as the one that
        logs.
-     - ``readout_exact`` (charge sums compared), ``meas_unit`` (tags),
-       ``top_rdo_cut``, ``top_ro_reset_commit``, ``top_cap_cut``
+     - ``readout_exact`` (charge sums compared), ``readout_end`` (ended
+       windows), ``meas_unit`` (tags), ``top_rdo_cut``,
+       ``top_ro_reset_commit``, ``top_cap_cut``
