@@ -350,7 +350,7 @@ are listed below.
        flop, so a DEFAULT write reaches the decisions one cycle after the
        register.
      - ``meas_unit``
-   * - RTL-11
+   * - RTL-15
      - A MODE write that entered host-update mode in cycles *S* - 2 to *S* - 1
        of an accepted RDO was taken, because the lock saw only the busy window
        from *S*. The RDO then ran into an invalid shot with no log record.
@@ -360,7 +360,7 @@ are listed below.
        the write is refused (``REG_LOCKED``) and the RDO runs normally.
      - ``meas_update_lock`` (every write cycle from *S* - 6 to *W* + 2),
        ``meas_unit``, the ``kq_rdo_arb`` proof
-   * - RTL-12
+   * - RTL-16
      - The specification left four capture cases open: the numbering of
        record tags, SI and SQ of a charge-sensing record, whether the invalid
        write of a rejected or cancelled RDO makes a record, and which of a cut
