@@ -1174,9 +1174,12 @@ cycle before it is first offered on the W channel.
 
 A record that completes in cycle *t* is admitted only if every condition below
 holds, counting the records of cycle *t* ahead of it in source order.
-Otherwise it is dropped whole, the DROPS counter increments, and the first
-drop after capture was enabled or the counter was cleared is logged
-(``CAPTURE_OVERFLOW``). The readout never waits for capture.
+Otherwise it is dropped whole, and DROPS and STATUS bit 2 show the drop from
+cycle *t* + 2. The first drop after capture was enabled or DROPS was cleared
+is logged (``CAPTURE_OVERFLOW``) with time *t* + 1. A DROPS write or a CTRL
+write that sets an enable while none was set, accepted in cycle *C*, clears
+bit 2 in cycle *C* + 2, unless a record that completes in cycle *C* is
+dropped. The readout never waits for capture.
 
 * The engine accepts records: no drain is in progress, the engine is not
   stopped, and a drain did not end in cycle *t* - 1. A capture reset accepted
@@ -1219,8 +1222,10 @@ STATUS read accepted in *C* returns the state of cycle *C* + 1.
 9.4.4 Drain and errors
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A write response other than OKAY stops the engine (``CAPTURE_WRITE`` logged,
-status error set). The capture reset command and the error stop both drain the
+A write response other than OKAY stops the engine, and ``CAPTURE_WRITE`` is
+logged with the cycle of that response's handshake as its time. STATUS bit 1
+stays set until a CMD write with bit 1 clears it, and records are admitted
+again from cycle *C* + 3 of that write once the drain has ended. The capture reset command and the error stop both drain the
 engine: no new address is issued, every burst whose address was accepted is
 completed with WSTRB zero for the beats not yet sent, and every outstanding
 response is accepted before the status reports the engine idle. The drain is
@@ -1232,8 +1237,11 @@ capture reset accepted two cycles before that cycle extends the drain by one
 cycle. A response accepted during
 the drain never moves WPTR. The drain ends by discarding every
 record still staged or in the FIFO, without counting it as a drop. The capture
-reset then sets WPTR to zero. After an error stop WPTR keeps its value, and once
-the stop is cleared the engine writes the next record at WPTR. While the drain
+reset then sets WPTR to zero and leaves RPTR alone, so the ring counts the
+bytes from RPTR up to the ring end as unread until the host moves RPTR. A host
+that wants an empty ring writes RPTR to zero once the drain has ended. After
+an error stop WPTR keeps its value, and once the stop is cleared the engine
+writes the next record at WPTR. While the drain
 is in progress a write to a capture register other than CMD completes with
 SLVERR (``SOFT_RESET``).
 
