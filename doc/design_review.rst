@@ -404,6 +404,31 @@ are listed below.
      - ``top_reset_ports``, ``top_reset_traffic``, ``host_regs``,
        ``host_mem_port``, ``top_random``. ``make gate`` has not run on a
        netlist with these resets yet.
+   * - RTL-15
+     - A MODE write that entered host-update mode in cycles *S* - 2 to *S* - 1
+       of an accepted RDO was taken, because the lock saw only the busy window
+       from *S*. The RDO then ran into an invalid shot with no log record.
+     - medium
+     - The arbitration marks each accepted RDO on its input from *S* - 2 to
+       *S*, and MODE is locked while the mark or the busy window is set, so
+       the write is refused (``REG_LOCKED``) and the RDO runs normally.
+     - ``meas_update_lock`` (every write cycle from *S* - 6 to *W* + 2),
+       ``meas_unit``, the ``kq_rdo_arb`` proof
+   * - RTL-16
+     - The specification left four capture cases open: the numbering of
+       record tags, SI and SQ of a charge-sensing record, whether the invalid
+       write of a rejected or cancelled RDO makes a record, and which of a cut
+       and a readout reset logs an RDO hit by both. A charge-sensing result
+       carried the integrator sums of an earlier reflectometry window into its
+       capture record and into the statistics sums.
+     - medium
+     - A charge-sensing result carries zero sums. Sections 5.4 and 9.4 fix the
+       tag count per bit, the records made by ended and never-run RDOs, the
+       sums of an ended window and the first cancellation as the one that
+       logs.
+     - ``readout_exact`` (charge sums compared), ``readout_end`` (ended
+       windows), ``meas_unit`` (tags), ``top_rdo_cut``,
+       ``top_ro_reset_commit``, ``top_cap_cut``
    * - RTL-17
      - A channel that arrived at a barrier in the cycle its failed flag rose
        still counted as present, so its group could be released in the same

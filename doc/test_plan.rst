@@ -57,10 +57,19 @@ log records with the model, and fails on any assertion of the bound checkers.
    * - ``readout_exact``, ``readout_agreement``
      - Demodulator and discriminator against an exact model and against
        NumPy.
+   * - ``readout_end``
+     - A window ended by a readout reset or a cut in every cycle from *S* + 1
+       to *W* + 2: samples taken in up to the end cycle, one invalid result
+       eight cycles later, zero sums before the window opens, one ``RDO_CUT``.
    * - ``meas_unit``, ``stats_model``
      - RDO arbitration, the outcome register and the readout statistics.
+   * - ``meas_update_lock``
+     - A MODE write entering host-update mode in every cycle from *S* - 6 to
+       *W* + 2 of one RDO, against the measurement unit and a readout input.
    * - ``capture_exact``, ``capture_drain``
-     - Capture records against a ring model, and the drain after a reset.
+     - Capture records against a ring model, and the drain after a reset. A
+       bound checker compares every admission, WPTR step and idle status with
+       the rules of the specification, here and in the top-level tests.
    * - ``top_instr_pulse``, ``top_stap``, ``top_stp_wrap``, ``top_freq_change``
      - Every pulse instruction, amplitude and phase together, phase wraps and
        a frequency change mid-pulse on a wrapping frame.
