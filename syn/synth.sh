@@ -114,17 +114,7 @@ stamp=$(cd "$root" && cat $(sed -e 's://.*$::' -e '/^[[:space:]]*$/d' rtl/kq_rtl
 channel_stamp=$base/kq_channel/sources.sha256
 if [ -n "${SYN_CHANNEL_FROM:-}" ]; then
   # An explicit channel build is taken as it is, for a top-level change that
-  # leaves the channel alone. Its recorded commit is printed with the result.
-  from=$(realpath -m "$SYN_CHANNEL_FROM")
-  if [ ! -f "$from/results/asap7/kq_channel/base/1_2_yosys.v" ]; then
-    echo "FAIL synth: no channel netlist in $from"
-    exit 1
-  fi
-  if [ "$from" != "$base/kq_channel" ]; then
-    rm -rf "$base/kq_channel"
-    cp -a "$from" "$base/kq_channel"
-  fi
-  echo "synth: kq_channel taken from $from, built from $(cat "$from/commit.txt" 2>/dev/null || echo 'an unrecorded commit')"
+  # leaves the channel alone. It is looked for once the top level is done.
   channel_pid=
 elif [ -f "$(netlist kq_channel kq_channel)" ] && [ -f "$channel_stamp" ] &&
   [ "$(cat "$channel_stamp")" = "$stamp" ]; then
@@ -148,6 +138,19 @@ fi
 if [ $failed -ne 0 ]; then
   echo "FAIL synth: a synthesis step failed"
   exit 1
+fi
+
+if [ -n "${SYN_CHANNEL_FROM:-}" ]; then
+  from=$(realpath -m "$SYN_CHANNEL_FROM")
+  if [ ! -f "$from/results/asap7/kq_channel/base/1_2_yosys.v" ] || [ ! -f "$from/time.txt" ]; then
+    echo "FAIL synth: no finished channel build in $from"
+    exit 1
+  fi
+  if [ "$from" != "$base/kq_channel" ]; then
+    rm -rf "$base/kq_channel"
+    cp -a "$from" "$base/kq_channel"
+  fi
+  echo "synth: kq_channel taken from $from, built from $(cat "$from/commit.txt" 2>/dev/null || echo 'an unrecorded commit')"
 fi
 
 mkdir -p "$base/linked"
