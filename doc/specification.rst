@@ -300,7 +300,10 @@ high in cycles *t0* + 2 to *t1* + 2. The filter's output rises in cycle
 *E* = *t0* + 2 + *W* when the level has been high for *W* consecutive cycles,
 and falls after it has been low for *W* consecutive cycles. A change of level
 that does not last *W* cycles is rejected, counted in the trigger's glitch
-counter and logged (code ``TRIGGER_GLITCH``).
+counter and logged (code ``TRIGGER_GLITCH``). The event of a rejected high
+pulse sampled in cycles *t0* to *t1* takes place in cycle *t1* + 3, the first
+cycle in which the synchronized level is low again, and a rejected low pulse
+is handled the same way.
 
 A SYNC that starts in cycle *S* waits for a rising filter edge in a cycle
 *E* >= *S*. The next instruction starts in cycle *E* + L_SYNC, so every channel
@@ -1324,7 +1327,8 @@ time base and START logic is 8, the triggers 9, the register port 10, the
 memory port 11, readout inputs 0 and 1 are 12 and 13, the measurement unit 14
 and capture 15.
 
-Events are collected in lanes, and each lane holds one pending record. Every
+Events are collected in lanes, and each lane holds one pending record. An
+event enters its lane in the cycle after the cycle of the event. Every
 source has one lane, except the triggers, which have one lane per trigger, and
 the measurement unit, which has one lane per channel for the rejected and
 cancelled RDOs of that channel and one lane per input for its stale results.
