@@ -1010,9 +1010,11 @@ the ENV_COUNT register one cycle after it is written.
 9.2 Host access rules
 ---------------------
 
-The host reaches the memories through the AXI4 slave. The macros have no write
-mask, so a host write of less than a line is a read-modify-write, and beats
-that fill a whole line are combined into one write.
+The host reaches the memories through the AXI4 slave. Every memory, the
+descriptor table included, is organized in lines of 256 bits at 32-byte aligned
+addresses. The macros have no write mask, so a host write of less than a line
+is a read-modify-write, and beats that fill a whole line are combined into one
+write.
 
 The rules below decide whether a host access reaches a memory. Any other
 access completes with SLVERR and is logged (``MEM_LOCKED``). Every rule acts
