@@ -98,6 +98,42 @@ module kq_barrier_chk
   end
 
   // ===========================================================================
+  // Halted members seen at the ports
+  // ===========================================================================
+
+  // A channel waits from its arrival until its answer. A member halted in
+  // that time, or in the arrival cycle, is answered two cycles later.
+  logic [NumChannels-1:0]                  answered;
+  logic [NumChannels-1:0]                  open_wait;
+  logic [NumChannels-1:0][NumChannels-1:0] open_mask;
+  logic [NumChannels-1:0]                  struck;
+
+  assign answered = release_go | timed_out | member_failed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_wait <= '0;
+      open_mask <= '0;
+    end else begin
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        if (arrive[channel]) begin
+          open_wait[channel] <= 1'b1;
+          open_mask[channel] <= arrive_mask[channel];
+        end else if (answered[channel]) begin
+          open_wait[channel] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      struck[channel] = arrive[channel] ? (arrive_mask[channel] & failed) != '0 :
+          open_wait[channel] && !answered[channel] && (open_mask[channel] & failed) != '0;
+    end
+  end
+
+  // ===========================================================================
   // Per channel
   // ===========================================================================
 
@@ -161,6 +197,10 @@ module kq_barrier_chk
     a_wait_bounded :
     assert property (waiting[channel] |-> age[channel] < timeout[channel])
     else $error("kq_barrier_chk: channel %0d waits past its timeout", channel);
+
+    a_member_halted_answer :
+    assert property (struck[channel] ##1 !answered[channel] |=> member_failed[channel])
+    else $error("kq_barrier_chk: halted member of channel %0d not answered in time", channel);
 
     a_member_failed :
     assert property ((waiting[channel] || arrived[channel]) && !member_down[channel] &&

@@ -1,8 +1,11 @@
 # kq_barrier: every member of a released barrier is released in the same
 # cycle, and a waiting channel that is not halted itself is released, halted
 # or timed out no later than timeout + 2 cycles after its arrival, a timeout
-# coming exactly then.
-# Unbounded proof (abc pdr) with eight channels and timeouts of 1 to 7.
+# coming exactly then. A member halted while a channel waits, or in the cycle
+# of its arrival, ends the wait with a member failure two cycles later and
+# never with a release.
+# Unbounded proof (abc pdr) with eight channels and timeouts of 1 to 7. A
+# channel may halt in the cycle in which it arrives.
 
 [options]
 mode prove

@@ -1,5 +1,6 @@
-# kq_barrier cover: a three-member release, a timeout of 7 and a member
-# failure beside another release.
+# kq_barrier cover: a three-member release, a timeout of 7, a member failure
+# beside another release and a member that halts in its arrival cycle while
+# another member waits.
 
 [options]
 mode cover

@@ -50,22 +50,37 @@ module kq_barrier_formal
   logic [NumChannels-1:0][NumChannels-1:0] member_mask;
   logic [NumChannels-1:0][            2:0] limit;
   logic [NumChannels-1:0][   AgeWidth-1:0] age;
+  logic [NumChannels-1:0]                  struck;
+  logic [NumChannels-1:0]                  struck_last;
+  logic [NumChannels-1:0]                  struck_due;
 
   assign outcome = release_go | timed_out | member_failed;
+
+  // a member is halted while the channel waits or in its arrival cycle
+  always_comb begin
+    for (int c = 0; c < NumChannels; c++) begin
+      struck[c] = arrive[c] ? (mask[c] & failed) != '0 :
+          pending[c] && !outcome[c] && (member_mask[c] & failed) != '0;
+    end
+  end
 
   // A channel that halts or stops while it waits needs no answer, though a
   // release already decided can still reach it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending <= '0;
-      excused <= '0;
-      quiet   <= '1;
+      pending     <= '0;
+      excused     <= '0;
+      quiet       <= '1;
+      struck_last <= '0;
+      struck_due  <= '0;
     end else begin
+      struck_last <= struck;
+      struck_due  <= struck_last & ~outcome;
       for (int c = 0; c < NumChannels; c++) begin
         quiet[c] <= failed[c] ? 2'd0 : (quiet[c] == 2'd3 ? 2'd3 : quiet[c] + 1'b1);
         if (arrive[c]) begin
           pending[c]     <= 1'b1;
-          excused[c]     <= 1'b0;
+          excused[c]     <= failed[c];
           member_mask[c] <= mask[c];
           limit[c]       <= timeout_low[c];
           age[c]         <= AgeWidth'(1);
@@ -90,10 +105,11 @@ module kq_barrier_formal
 
   always_comb begin
     for (int c = 0; c < NumChannels; c++) begin
-      // a halted channel needs a new start before its next BAR
+      // A halted channel needs a new start before its next BAR, though it can
+      // halt in the cycle in which the BAR starts.
       if (arrive[c]) begin
         assume (!pending[c] || excused[c]);
-        assume (quiet[c] == 2'd3 && !failed[c]);
+        assume (quiet[c] == 2'd3);
         assume (mask[c][c]);
         assume (timeout_low[c] != '0);
       end
@@ -126,6 +142,11 @@ module kq_barrier_formal
         end
         assert (!(release_go[c] && (timed_out[c] || member_failed[c])));
         assert (!(timed_out[c] && member_failed[c]));
+
+        // a halted member ends the wait two cycles later, and never in a release
+        if (struck_due[c]) begin
+          assert (member_failed[c]);
+        end
       end
     end
   end
@@ -139,6 +160,7 @@ module kq_barrier_formal
       cover (release_go[0] && release_go[5] && release_go[7] && !release_go[1]);
       cover (timed_out[2] && limit[2] == 3'd7);
       cover (member_failed[4] && release_go[3]);
+      cover (arrive[1] && failed[1] && pending[6] && member_mask[6][1] && mask[1] == member_mask[6]);
     end
   end
 
