@@ -16,6 +16,7 @@ dv/sva/kq_trigger_chk.sv
 dv/sva/kq_errlog_chk.sv
 dv/sva/kq_ro_demod_chk.sv
 dv/sva/kq_meas_chk.sv
+dv/sva/kq_rdo_arb_chk.sv
 dv/sva/kq_iir_chk.sv
 dv/sva/kq_stats_chk.sv
 dv/sva/kq_charge_sense_chk.sv

@@ -1,5 +1,6 @@
-# kq_rdo_arb cover: a lower channel loses its input to a higher one, and both
-# inputs start windows while another announcement is rejected.
+# kq_rdo_arb cover: a lower channel loses its input to a higher one, both
+# inputs start windows while another announcement is rejected, and a window
+# cut late on its way is refused while the other input starts one.
 
 [options]
 mode cover
@@ -11,6 +12,8 @@ smtbmc yices
 [script]
 read_slang --top kq_rdo_arb_formal kq_pkg.sv kq_rdo_arb.sv kq_rdo_arb_formal.sv
 prep -top kq_rdo_arb_formal
+memory_map
+opt -fast
 
 [files]
 ../../../rtl/common/kq_pkg.sv

@@ -108,6 +108,91 @@ module kq_rdo_arb_formal
   end
 
   // ===========================================================================
+  // Announcements on their way to the start cycle
+  // ===========================================================================
+
+  // Stage n holds the announcement of n cycles ago, and kill[n][m] says
+  // whether its window was cut by the end of cycle m after the announcement.
+  // An announcement not rejected in the start cycle is granted.
+  localparam int Track = StartDelay + StartDelay;
+
+  logic [NumChannels-1:0] sent_valid[1:Track];
+  logic [NumChannels-1:0] sent_input[1:Track];
+  logic [ResultBitWidth-1:0] sent_bit[1:StartDelay][NumChannels];
+  logic [DiscSetWidth-1:0] sent_disc[1:StartDelay][NumChannels];
+  logic [3:0] sent_window[1:StartDelay][NumChannels];
+  logic [NumChannels-1:0] sent_first[1:StartDelay];
+  logic [TagWidth-1:0] sent_tag[2:StartDelay][NumChannels];
+  logic [NumChannels-1:0] granted[StartDelay:Track];
+
+  logic [Track:1][NumChannels-1:0][StartDelay-1:0] kill;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int n = 1; n <= Track; n++) begin
+        sent_valid[n] <= '0;
+      end
+      for (int n = StartDelay + 1; n <= Track; n++) begin
+        granted[n] <= '0;
+      end
+    end else begin
+      sent_valid[1] <= announce;
+      for (int n = 2; n <= Track; n++) begin
+        sent_valid[n] <= sent_valid[n-1];
+      end
+      for (int n = StartDelay + 1; n <= Track; n++) begin
+        granted[n] <= granted[n-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sent_input[1]  <= input_sel;
+    sent_bit[1]    <= result_bit;
+    sent_disc[1]   <= disc_set;
+    sent_window[1] <= window_low;
+    sent_first[1]  <= lowest_on_bit & lowest_on_input;
+    for (int n = 2; n <= Track; n++) begin
+      sent_input[n] <= sent_input[n-1];
+      kill[n]       <= kill[n-1];
+    end
+    for (int n = 2; n <= StartDelay; n++) begin
+      sent_bit[n]    <= sent_bit[n-1];
+      sent_disc[n]   <= sent_disc[n-1];
+      sent_window[n] <= sent_window[n-1];
+      sent_first[n]  <= sent_first[n-1];
+    end
+    for (int n = 3; n <= StartDelay; n++) begin
+      sent_tag[n] <= sent_tag[n-1];
+    end
+    for (int c = 0; c < NumChannels; c++) begin
+      kill[1][c] <= StartDelay'(cut[c]);
+      for (int n = 2; n <= StartDelay; n++) begin
+        kill[n][c][n-1] <= kill[n-1][c][n-2] || cut[c] || in_reset[sent_input[n-1][c]];
+      end
+      // the tag is read in the cycle after the announcement
+      sent_tag[2][c] <= tag[sent_bit[1][c]] + 1'b1;
+    end
+  end
+
+  // grants per input in the start cycle
+  logic [NumInputs-1:0] start_granted;
+  logic [NumInputs-1:0] granted_twice;
+
+  assign granted[StartDelay] = sent_valid[StartDelay] & ~rejected;
+
+  always_comb begin
+    start_granted = '0;
+    granted_twice = '0;
+    for (int c = 0; c < NumChannels; c++) begin
+      if (granted[StartDelay][c]) begin
+        granted_twice[sent_input[StartDelay][c]] |= start_granted[sent_input[StartDelay][c]];
+        start_granted[sent_input[StartDelay][c]] = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
 
@@ -144,6 +229,45 @@ module kq_rdo_arb_formal
       assert (accepted_twice == '0);
       assert (own_ahead == announced_last);
       assert (rejected == rejected_due[StartDelay-1]);
+
+      // a window reaches the readout with the fields of its own request
+      for (int c = 0; c < NumChannels; c++) begin
+        if (granted[StartDelay][c]) begin
+          assert (sent_first[StartDelay][c]);
+          if (kill[StartDelay][c][StartDelay-1]) begin
+            assert (!start[sent_input[StartDelay][c]]);
+            assert (event_valid[c] && event_code[c] == ERR_RDO_CUT &&
+                    event_bit[c] == sent_bit[StartDelay][c]);
+          end else begin
+            assert (start[sent_input[StartDelay][c]]);
+            assert (start_bit[sent_input[StartDelay][c]] == sent_bit[StartDelay][c]);
+            assert (start_disc[sent_input[StartDelay][c]] == sent_disc[StartDelay][c]);
+            assert (start_window[sent_input[StartDelay][c]] ==
+                    WindowWidth'(sent_window[StartDelay][c]));
+            assert (start_tag[sent_input[StartDelay][c]] == sent_tag[StartDelay][c]);
+          end
+        end
+      end
+
+      // one grant per input, and no start without one
+      assert (granted_twice == '0);
+      for (int i = 0; i < NumInputs; i++) begin
+        if (start[i]) begin
+          assert (start_granted[i]);
+        end
+      end
+
+      // no grant on an input while an earlier window on it is uncut
+      for (int c = 0; c < NumChannels; c++) begin
+        for (int later = 0; later < NumChannels; later++) begin
+          for (int k = 1; k <= StartDelay; k++) begin
+            if (granted[Track][c] && granted[Track-k][later] &&
+                sent_input[Track-k][later] == sent_input[Track][c]) begin
+              assert (kill[Track][c][k-1]);
+            end
+          end
+        end
+      end
     end
   end
 
@@ -155,6 +279,7 @@ module kq_rdo_arb_formal
     if (rst_n) begin
       cover (announce[0] && announce[1] && u_dut.accept[1] && !u_dut.accept[0]);
       cover (start == '1 && rejected != '0);
+      cover (granted[StartDelay][2] && kill[StartDelay][2] == 3'b100 && start != '0);
     end
   end
 

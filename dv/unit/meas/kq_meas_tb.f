@@ -9,4 +9,5 @@ rtl/meas/kq_rdo_arb.sv
 rtl/meas/kq_outcome.sv
 rtl/meas/kq_meas.sv
 dv/sva/kq_meas_chk.sv
+dv/sva/kq_rdo_arb_chk.sv
 dv/unit/meas/kq_meas_ref_pkg.sv
