@@ -20,7 +20,13 @@ module kq_errlog_chk
     input logic                    log_pop,
     input logic                    log_empty,
     input logic                    drops_clear,
-    input logic [RegDataWidth-1:0] drops
+    input logic [RegDataWidth-1:0] drops,
+    input logic [             4:0] log_count,
+    input logic                    reg_valid,
+    input logic                    reg_write,
+    input logic [             5:0] reg_word,
+    input logic                    reg_ack,
+    input logic                    reg_rdata_valid
 );
 
   localparam logic [RegDataWidth-1:0] DropsMax = '1;
@@ -120,23 +126,81 @@ module kq_errlog_chk
     else $error("kq_errlog_chk: lane %0d lost an event", lane);
   end
 
+  // ===========================================================================
+  // Host view
+  // ===========================================================================
+
+  // Every record pushed is read through LOG_INFO or still held, and every
+  // drop is in LOG_DROPS or was cleared from it. The tallies wrap at 64.
+  logic       info_read;
+  logic       host_clear;
+  logic       info_answer;
+  logic       record_seen;
+  logic       saturated;
+  logic [5:0] pushes;
+  logic [5:0] records_read;
+  logic [5:0] drops_total;
+  logic [5:0] drops_cleared;
+
+  assign info_read   = reg_valid && !reg_write && reg_word == RegLogInfo[7:2];
+  assign host_clear  = reg_valid && reg_write && reg_word == RegLogDrops[7:2];
+  assign record_seen = info_answer && reg_ack && reg_rdata_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      info_answer   <= 1'b0;
+      saturated     <= 1'b0;
+      pushes        <= '0;
+      records_read  <= '0;
+      drops_total   <= '0;
+      drops_cleared <= '0;
+    end else begin
+      info_answer   <= info_read;
+      saturated     <= saturated || drops == DropsMax;
+      pushes        <= pushes + 6'(log_push);
+      records_read  <= records_read + 6'(record_seen);
+      drops_total   <= drops_total + 6'(drop_count);
+      drops_cleared <= drops_cleared + (host_clear ? drops[5:0] : '0);
+    end
+  end
+
+  a_records_read :
+  assert property (pushes == records_read + 6'(record_seen) + 6'(log_count))
+  else
+    $error(
+        "kq_errlog_chk: %0d records pushed, %0d read, %0d held",
+        pushes,
+        records_read + 6'(record_seen),
+        log_count
+    );
+
+  a_drops_shown :
+  assert property (!saturated && drops != DropsMax |-> drops_total == drops[5:0] + drops_cleared)
+  else $error("kq_errlog_chk: drop counter lost a drop beside a clear");
+
 endmodule
 
 bind kq_errlog kq_errlog_chk #(
     .NumLanes(NumLanes)
 ) u_kq_errlog_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .event_valid(event_valid),
-    .occupied   (occupied),
-    .take       (take),
-    .drop       (drop),
-    .grant      (grant),
-    .drop_last  (drop_last),
-    .log_push   (log_push),
-    .log_full   (log_full),
-    .log_pop    (log_pop),
-    .log_empty  (log_empty),
-    .drops_clear(drops_clear),
-    .drops      (drops)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .event_valid    (event_valid),
+    .occupied       (occupied),
+    .take           (take),
+    .drop           (drop),
+    .grant          (grant),
+    .drop_last      (drop_last),
+    .log_push       (log_push),
+    .log_full       (log_full),
+    .log_pop        (log_pop),
+    .log_empty      (log_empty),
+    .drops_clear    (drops_clear),
+    .drops          (drops),
+    .log_count      (log_count),
+    .reg_valid      (regs.valid),
+    .reg_write      (regs.write),
+    .reg_word       (regs.addr[7:2]),
+    .reg_ack        (regs.ack),
+    .reg_rdata_valid(regs.rdata[31])
 );

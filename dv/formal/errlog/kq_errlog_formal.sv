@@ -16,14 +16,22 @@ module kq_errlog_formal
     input logic [            NumInputs-1:0] readout_event,
     input logic [NumChannels+NumInputs-1:0] meas_event,
     input logic                             capture_event,
-    input logic                             info_read
+    input logic                             host_valid,
+    input logic                             host_write,
+    input logic [                      2:0] host_word,
+    input logic [                      1:0] host_byte,
+    input logic [         RegDataWidth-1:0] host_wdata
 );
 
   localparam int NumMeasLanes = NumChannels + NumInputs;
   localparam int NumLanes = NumChannels + 1 + NumTriggers + 2 + NumInputs + NumMeasLanes + 1;
   localparam int TallyWidth = 4;
+  localparam int TotalWidth = 6;
+  localparam int LogDepth = 16;
+  localparam int InfoValidBit = 31;
 
   typedef logic [TallyWidth-1:0] tally_t;
+  typedef logic [TotalWidth-1:0] total_t;
 
   logic  irq_o;
   time_t now;
@@ -80,12 +88,12 @@ module kq_errlog_formal
   assign capture.code    = ERR_CAPTURE_WRITE;
   assign capture.detail  = '0;
 
-  // The host only reads records, so the drop counter is never cleared.
-  assign regs.valid      = info_read;
-  assign regs.write      = 1'b0;
-  assign regs.addr       = RegLogInfo;
-  assign regs.wdata      = '0;
-  assign regs.wstrb      = '0;
+  // host reads and writes of every log register
+  assign regs.valid      = host_valid;
+  assign regs.write      = host_write;
+  assign regs.addr       = RegAddrWidth'({host_word, host_byte});
+  assign regs.wdata      = host_wdata;
+  assign regs.wstrb      = '1;
 
   assign run.busy        = '0;
   assign run.halted      = '0;
@@ -126,6 +134,15 @@ module kq_errlog_formal
   tally_t                    drops_seen     [NumLanes];
   logic   [RegDataWidth-1:0] drops_expected;
   logic   [RegDataWidth-1:0] drops_added;
+  logic                      info_read;
+  logic                      info_answer;
+  logic                      drops_clear;
+  logic                      record_seen;
+  total_t                    pushes;
+  total_t                    records_read;
+  total_t                    drops_total;
+  total_t                    drops_cleared;
+  logic                      saturated;
 
   assign event_lanes = {
     capture_event,
@@ -138,6 +155,10 @@ module kq_errlog_formal
     channel_event
   };
 
+  assign info_read = host_valid && !host_write && regs.addr[7:2] == RegLogInfo[7:2];
+  assign drops_clear = host_valid && host_write && regs.addr[7:2] == RegLogDrops[7:2];
+  assign record_seen = info_answer && regs.ack && regs.rdata[InfoValidBit];
+
   always_comb begin
     drops_added = '0;
     for (int lane = 0; lane < NumLanes; lane++) begin
@@ -148,13 +169,25 @@ module kq_errlog_formal
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       drops_expected <= '0;
+      info_answer    <= 1'b0;
+      pushes         <= '0;
+      records_read   <= '0;
+      drops_total    <= '0;
+      drops_cleared  <= '0;
+      saturated      <= 1'b0;
       for (int lane = 0; lane < NumLanes; lane++) begin
         events[lane]     <= '0;
         records[lane]    <= '0;
         drops_seen[lane] <= '0;
       end
     end else begin
-      drops_expected <= u_dut.drops + drops_added;
+      drops_expected <= (drops_clear ? '0 : u_dut.drops) + drops_added;
+      info_answer    <= info_read;
+      pushes         <= pushes + total_t'(u_dut.log_push);
+      records_read   <= records_read + total_t'(record_seen);
+      drops_total    <= drops_total + total_t'(drops_added);
+      drops_cleared  <= drops_cleared + (drops_clear ? total_t'(u_dut.drops) : '0);
+      saturated      <= saturated || u_dut.drops == '1;
       for (int lane = 0; lane < NumLanes; lane++) begin
         events[lane]     <= events[lane] + tally_t'(event_lanes[lane]);
         records[lane]    <= records[lane] + tally_t'(u_dut.log_push && u_dut.grant[lane]);
@@ -181,9 +214,21 @@ module kq_errlog_formal
                 tally_t'(u_dut.occupied[lane]) + tally_t'(u_dut.drop_last[lane]));
       end
 
-      // the counter adds every drop until it saturates
+      // the counter adds every drop until it saturates, also beside a clear
       if (was_running && u_dut.drops != '1) begin
         assert (u_dut.drops == drops_expected);
+      end
+
+      // log occupancy, which strengthens the induction
+      assert (u_dut.log_count <= LogDepth);
+      assert (u_dut.log_full == (u_dut.log_count == LogDepth));
+      assert (u_dut.log_empty == (u_dut.log_count == '0));
+
+      // Seen from the host, every record is read or still in the log, and
+      // every drop is in LOG_DROPS or was cleared from it.
+      assert (pushes == records_read + total_t'(record_seen) + total_t'(u_dut.log_count));
+      if (!saturated && u_dut.drops != '1) begin
+        assert (drops_total == total_t'(u_dut.drops) + drops_cleared);
       end
     end
   end
@@ -196,6 +241,8 @@ module kq_errlog_formal
     if (rst_n) begin
       cover (u_dut.drops == RegDataWidth'(2) && records[0] == tally_t'(2));
       cover (u_dut.log_full && info_read);
+      cover (drops_clear && u_dut.drops == RegDataWidth'(2) && u_dut.drop_last != '0);
+      cover (record_seen && drops_cleared == total_t'(3));
     end
   end
 
