@@ -254,10 +254,14 @@ module kq_mem_port_chk
   // Past requests are kept in flops here rather than taken with $past, which
   // gave wrong values in this Verilator release when several delays of one
   // signal were used.
-  logic [      NumTargets-1:0] valid_history      [Rsp+1];
+  logic [      NumTargets-1:0] valid_history      [     Rsp+1];
   logic [               Rsp:0] write_history;
   logic [               Rsp:0] rmw_history;
-  logic [MemLineAddrWidth-1:0] line_history       [Rsp+1];
+  logic [MemLineAddrWidth-1:0] line_history       [     Rsp+1];
+  logic [                15:0] writes_answered;
+  logic [                15:0] answered_at_wlast  [ModelDepth];
+  logic [      PointerWidth:0] wlast_count;
+  logic [      PointerWidth:0] b_count;
   logic [      NumTargets-1:0] error_last;
   logic                        reset_refusal_last;
   logic                        lock_refusal_last;
@@ -279,7 +283,28 @@ module kq_mem_port_chk
     for (int n = 1; n <= Rsp; n++) begin
       line_history[n] <= line_history[n-1];
     end
-    error_last         <= response_error;
+    error_last <= response_error;
+
+    // An OKAY B needs a line write answered after the WLAST of its burst.
+    if (!rst_n) begin
+      writes_answered <= '0;
+      wlast_count     <= '0;
+      b_count         <= '0;
+    end else begin
+      writes_answered <= writes_answered + 16'(valid_history[Rsp-1] != '0 && write_history[Rsp-1]);
+      if (w_fire && s_axi_wlast) begin
+        answered_at_wlast[wlast_count[PointerWidth-1:0]] <= writes_answered;
+        wlast_count <= wlast_count + 1'b1;
+      end
+      if (b_fire) begin
+        a_b_after_target :
+        assert (wlast_count != b_count && (s_axi_bresp != 2'b00 ||
+                writes_answered != answered_at_wlast[b_count[PointerWidth-1:0]]))
+        else
+          $error("kq_mem_port_chk: B with ID %0d before its burst reached the target", s_axi_bid);
+        b_count <= b_count + 1'b1;
+      end
+    end
     reset_refusal_last <= |(response_valid & response_error & response_reset);
     lock_refusal_last  <= |(response_valid & response_error & ~response_reset);
   end

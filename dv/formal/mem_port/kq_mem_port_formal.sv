@@ -6,7 +6,8 @@ module kq_mem_port_formal
   import kq_pkg::*;
 #(
     parameter bit CheckWrites = 1'b1,
-    parameter bit CheckReads  = 1'b1
+    parameter bit CheckReads  = 1'b1,
+    parameter bit CheckMarker = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,7 +32,8 @@ module kq_mem_port_formal
     input logic                    rready,
 
     input logic [NumChannels+NumInputs:0] target_error,
-    input logic [NumChannels+NumInputs:0] target_reset
+    input logic [NumChannels+NumInputs:0] target_reset,
+    input logic                           mark
 );
 
   localparam int NumTargets = NumChannels + 1 + NumInputs;
@@ -45,6 +47,7 @@ module kq_mem_port_formal
   localparam logic [7:0] MaxReadLen = 8'd1;
   localparam logic [MemAddrWidth-1:0] PairMask = 20'h0003f;
   localparam logic [MemAddrWidth-1:0] Unmapped = 20'h3c000;
+  localparam int WordsPerLine = LineWidth / MemDataWidth;
 
   logic                    awready;
   logic                    wready;
@@ -105,12 +108,27 @@ module kq_mem_port_formal
   // Memory targets
   // ===========================================================================
 
+  // Only bit 0 of a W beat carries data here, and it lands on bit 0 of its
+  // word in the line.
+  function automatic logic carries_marker(logic [LineWidth-1:0] line);
+    logic found;
+    found = 1'b0;
+    for (int w = 0; w < WordsPerLine; w++) begin
+      found |= line[MemDataWidth*w];
+    end
+    return found;
+  endfunction
+
   logic [NumTargets-1:0] request;
   logic [NumTargets-1:0] answer;
   logic [NumTargets-1:0] request_history[Rsp];
+  logic [NumTargets-1:0] marked_write;
 
   for (genvar c = 0; c < NumChannels; c++) begin : g_prog
-    assign request[c]            = prog_bus[c].valid;
+    assign request[c] = prog_bus[c].valid;
+    assign marked_write[c] = prog_bus[c].valid && prog_bus[c].write && carries_marker(
+        prog_bus[c].wdata
+    );
     assign prog_bus[c].rsp_valid = answer[c];
     assign prog_bus[c].rsp_error = answer[c] && target_error[c];
     assign prog_bus[c].rsp_reset = answer[c] && target_error[c] && target_reset[c];
@@ -118,6 +136,7 @@ module kq_mem_port_formal
   end
 
   assign request[EnvTarget] = env_bus.valid;
+  assign marked_write[EnvTarget] = env_bus.valid && env_bus.write && carries_marker(env_bus.wdata);
   assign env_bus.rsp_valid = answer[EnvTarget];
   assign env_bus.rsp_error = answer[EnvTarget] && target_error[EnvTarget];
   assign env_bus.rsp_reset  = answer[EnvTarget] && target_error[EnvTarget] &&
@@ -126,6 +145,10 @@ module kq_mem_port_formal
 
   for (genvar i = 0; i < NumInputs; i++) begin : g_weights
     assign request[WeightTarget+i] = weight_bus[i].valid;
+    assign marked_write[WeightTarget+i] = weight_bus[i].valid && weight_bus[i].write &&
+        carries_marker(
+        weight_bus[i].wdata
+    );
     assign weight_bus[i].rsp_valid = answer[WeightTarget+i];
     assign weight_bus[i].rsp_error = answer[WeightTarget+i] && target_error[WeightTarget+i];
     assign weight_bus[i].rsp_reset = answer[WeightTarget+i] && target_error[WeightTarget+i] &&
@@ -235,6 +258,45 @@ module kq_mem_port_formal
   end
 
   // ===========================================================================
+  // Marked beat
+  // ===========================================================================
+
+  // One burst, chosen freely, may carry the marker in one beat. The marker
+  // is answered once a write holding it has been on the memory bus for
+  // MemRspLatency cycles.
+  logic                 mark_used;
+  logic                 marked_live;
+  logic [SlotWidth-1:0] marked_slot;
+  logic                 marker_sent;
+  logic [      Rsp-1:0] marker_history;
+  logic                 marker_answered;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mark_used       <= 1'b0;
+      marked_live     <= 1'b0;
+      marked_slot     <= '0;
+      marker_sent     <= 1'b0;
+      marker_history  <= '0;
+      marker_answered <= 1'b0;
+    end else begin
+      if (aw_fire && mark && !mark_used) begin
+        mark_used   <= 1'b1;
+        marked_live <= 1'b1;
+        marked_slot <= write_tail;
+      end
+      if (b_fire && marked_live && write_head == marked_slot) begin
+        marked_live <= 1'b0;
+      end
+      if (w_fire && wdata[0]) begin
+        marker_sent <= 1'b1;
+      end
+      marker_history  <= {marker_history[Rsp-2:0], marked_write != '0};
+      marker_answered <= marker_answered || marker_history[Rsp-1];
+    end
+  end
+
+  // ===========================================================================
   // AXI master assumptions
   // ===========================================================================
 
@@ -250,6 +312,7 @@ module kq_mem_port_formal
   logic [             2:0] awsize_last;
   logic [             1:0] awburst_last;
   logic [             7:0] wstrb_last;
+  logic [MemDataWidth-1:0] wdata_last;
   logic                    wlast_last;
   logic [  AxiIdWidth-1:0] arid_last;
   logic [MemAddrWidth-1:0] araddr_last;
@@ -275,6 +338,7 @@ module kq_mem_port_formal
     awsize_last  <= awsize;
     awburst_last <= awburst;
     wstrb_last   <= wstrb;
+    wdata_last   <= wdata;
     wlast_last   <= wlast;
     arid_last    <= arid;
     araddr_last  <= araddr;
@@ -306,7 +370,7 @@ module kq_mem_port_formal
                 awsize == awsize_last && awburst == awburst_last);
       end
       if (w_waiting) begin
-        assume (wvalid && wstrb == wstrb_last && wlast == wlast_last);
+        assume (wvalid && wstrb == wstrb_last && wlast == wlast_last && wdata == wdata_last);
       end
       if (ar_waiting) begin
         assume (arvalid && arid == arid_last && araddr == araddr_last && arlen == arlen_last &&
@@ -322,6 +386,22 @@ module kq_mem_port_formal
     if (wvalid) begin
       assume (data_owed != '0);
       assume (wlast == (data_beat == write_len[data_head]));
+    end
+
+    // The marker goes once, with its byte strobed, in a beat of the marked
+    // burst, and no later beat of that burst writes the byte again. Reads
+    // stay idle beside it.
+    assume (wdata[MemDataWidth-1:1] == '0);
+    if (!CheckMarker) begin
+      assume (!wdata[0]);
+    end else begin
+      assume (!arvalid);
+      if (wvalid && wdata[0]) begin
+        assume (marked_live && data_head == marked_slot && !marker_sent && wstrb[0]);
+      end
+      if (wvalid && marker_sent && marked_live && data_head == marked_slot) begin
+        assume (!wstrb[0]);
+      end
     end
   end
 
@@ -346,6 +426,12 @@ module kq_mem_port_formal
         assert (write_count != '0 && bid == write_id[write_head]);
       end
 
+      // an OKAY B only once every beat of its burst has reached the target
+      if (CheckMarker && bvalid && marked_live && write_head == marked_slot && marker_sent &&
+          bresp == 2'b00) begin
+        assert (marker_answered);
+      end
+
       // one R burst per accepted AR, in order, with its own length
       if (CheckReads && rvalid) begin
         assert (read_count != '0 && rid == read_id[read_head]);
@@ -367,9 +453,14 @@ module kq_mem_port_formal
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      cover (b_fire && write_count == CountWidth'(2) && bid != write_id[write_head+1'b1]);
-      cover (r_fire && rlast && read_count == CountWidth'(2) && rresp == 2'b10);
-      cover (u_dut.grant_write && u_dut.gather_full && write_count == CountWidth'(3));
+      if (!CheckMarker) begin
+        cover (b_fire && write_count == CountWidth'(2) && bid != write_id[write_head+1'b1]);
+        cover (r_fire && rlast && read_count == CountWidth'(2) && rresp == 2'b10);
+        cover (u_dut.grant_write && u_dut.gather_full && write_count == CountWidth'(3));
+      end else begin
+        cover (bvalid && marked_live && write_head == marked_slot && marker_answered &&
+               bresp == 2'b00 && write_len[write_head] != '0);
+      end
     end
   end
 
