@@ -134,6 +134,14 @@ The proofs are listed below with their last result.
        MemRspLatency cycles after each request with a free error bit.
      - 22 cycles
      - PASS
+   * - ``kq_mem_port_b_wait``
+     - An OKAY B comes only after every beat of its burst has been written to
+       the target and answered.
+     - As above with reads idle. W data is reduced to bit 0, which marks one
+       beat of one freely chosen burst, and no later beat of that burst
+       writes the marked byte again.
+     - 18 cycles
+     - PASS
    * - ``kq_mem_port_reads``
      - One R burst per accepted AR, in AR order, with its own ID and RLAST on
        beat ARLEN + 1. R held until taken.
@@ -153,9 +161,13 @@ The proofs are listed below with their last result.
      - The lowest announcer of a bit owns it and no other channel does. An
        accepted window has the lowest announcer of its input and of its bit,
        at most one window is accepted per input, and every other announcement
-       is rejected three cycles later.
+       is rejected three cycles later. A granted window reaches the readout in
+       its start cycle with the bit, set, length and tag of its own request,
+       or is refused as cut when its channel or input was cut on the way. No
+       window starts without a grant, and no other window is granted on its
+       input while it is on its way and uncut.
      - Package sizes, windows up to 15 cycles.
-     - unbounded
+     - unbounded (k-induction, 7)
      - PASS
    * - ``kq_outcome``
      - A bit is pending from its owner until the delivery of its newest tag
@@ -170,23 +182,39 @@ The proofs are listed below with their last result.
      - Every member of a released barrier is released in the same cycle. A
        waiting channel that is not halted itself is released, halted or timed
        out within timeout + 2 cycles of its arrival, and a timeout comes
-       exactly then.
+       exactly then. A member halted while a channel waits, or in its arrival
+       cycle, ends the wait with a member failure two cycles later and never
+       with a release.
      - Eight channels, timeouts 1 to 7. A channel arrives only with its own
-       bit in the mask, not while it waits and not in a cycle in which it is
-       halted.
+       bit in the mask, not while it waits and not in the three cycles after
+       a halt. It can halt in its arrival cycle.
      - unbounded
-     - PASS
+     - FAIL
    * - ``kq_errlog``
      - Every event on every lane is logged as a record, counted as a drop or
-       still held, and the drop counter adds every drop until it saturates.
-     - Package sizes, host reads of the log, no host writes.
+       still held, and the drop counter adds every drop until it saturates,
+       also in the cycle of a clear. Every record pushed is read through
+       LOG_INFO or still held, and every drop is in LOG_DROPS or was cleared
+       from it.
+     - Package sizes, host reads and writes of every log register.
      - unbounded (k-induction, 2)
      - PASS
 
 The memory port proofs are bounded because neither engine closed the
-unbounded proof of the whole port. They do not check that a B waits for the
-last write of its burst to reach the target: a fault that gives every burst
-the tag of the next one still passes them.
+unbounded proof of the whole port, and no strengthening invariants for a
+k-induction have been written yet. The check that a B waits for its burst
+covers OKAY responses only, so a refused burst can still be answered before
+its last line operation has left the pipeline. It fails on a copy of the port
+whose B ignores the line operations still in flight. The marker exists only in the
+proof, so the bound checker asks for a weaker rule in simulation: an OKAY B
+needs some line write answered after the WLAST of its burst.
+
+The barrier proof fails on this RTL. A channel that arrives in the cycle in
+which it halts completes its group, so every member gets a release and a
+member failure in the same cycle. The issue engine never arrives while it
+halts and gives the halt priority, so no channel is released, but the barrier
+breaks its own rule. The barrier change that counts such a member as absent
+passes the same proof.
 
 4 Cover points
 ==============

@@ -89,7 +89,8 @@ each and a closing line `N passed, N failed`:
 * `make coverage`: the test list again on coverage builds in a copy of the
   tree, line and branch coverage of the shipped RTL and every cover point of
   the test plan.
-* `make formal`: every SymbiYosys proof in `dv/formal`.
+* `make formal`: every SymbiYosys proof in `dv/formal`, two at a time
+  (`FORMAL_JOBS` sets the number).
 * `make mutants`: every active row of the mutant table.
 
 The physical targets use the OpenROAD flow scripts for ASAP7 and are not part
@@ -128,7 +129,7 @@ Each figure below names the make target and test that measured it.
 | DAC stream of a DC pulse against SciPy `lfilter` | worst 0.5006 LSB | 0.53125 LSB | `make test` (`top_dac_lfilter`) |
 | Line and branch coverage of the shipped RTL, with no exclusions | 96.6 % of 2,136 line points, 97.6 % of 2,044 branch points | 90 % each | `make coverage` |
 | Cover points of the test plan (SVA cover statements and testbench counters) | 202 of 208 hit, the other 6 listed as unreachable | every point | `make coverage` |
-| Proofs | 15 of 15 runs pass: 9 proofs (7 unbounded, the memory port bounded at 22 and 18 cycles) and 6 cover runs that reach the proved states | all | `make formal` |
+| Proofs | 16 of 17 runs pass in 6 min 57 s, two at a time on a loaded 8-core machine: 10 proofs (7 unbounded, of which `kq_barrier` fails, and the memory port bounded at 22, 18 and 18 cycles) and 7 cover runs that reach the proved states. With the barrier change of the known issues all 17 pass in 9 min 49 s, 289 s of it in the barrier proof | all | `make formal` |
 | Mutants killed | 28 of 28 active rows, 2 rows waived, 4 rows left | every active row, at most 2 waived | `make mutants` |
 | Layout of `kq_sincos` at 320 MHz: every net routed, no DRC violation | setup +1333.9 ps (WC) and +1775.6 ps (BC), hold +25.1 ps (WC) and +22.5 ps (BC), 5,559 cells, 600.8 um2 | no negative slack | `make pnr PNR_UNIT=kq_sincos` |
 
@@ -172,12 +173,17 @@ Each figure below names the make target and test that measured it.
   rows may not leave the table. Rows `env_01` and `readout_01` are waived: the
   first as equivalent by reasoning only (no `eqy` proof was made), the second
   because it only changes the sums of a shot that is already invalid.
-* The memory port proofs are bounded (22 cycles for writes, 18 for reads) and
-  do not check that a write response waits until its burst has reached the
-  target. The barrier proof assumes that a channel never arrives and halts in
-  the same cycle, the RDO arbitration proof does not cover the window and tag
-  values handed to the readout, and the error log proof leaves out host writes
-  (a clear of the drop counter).
+* The memory port proofs are still bounded: 22 cycles for writes, 18 for
+  reads and 18 for the check that a write response waits until its burst has
+  reached the target. No strengthening invariants for an unbounded
+  k-induction of the port have been written. The wait check runs with reads
+  idle and covers OKAY responses only.
+* `make formal` fails in `kq_barrier`. A channel that arrives at a barrier in
+  the cycle in which it halts completes its group, so every member gets a
+  release and a member failure in the same cycle. The issue engine never
+  arrives while it halts and gives the halt priority, so no channel is
+  released, but the barrier breaks its own rule. The barrier change that
+  counts such a member as absent passes the proof.
 * Six cover points are listed as unreachable with their reasons: a halt or log
   record with code `QUEUE_UNDERRUN` (four points) and an AXI4-Lite read with
   SLVERR (two points).
