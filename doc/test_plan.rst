@@ -205,9 +205,9 @@ unbounded proof of the whole port, and no strengthening invariants for a
 k-induction have been written yet. The check that a B waits for its burst
 covers OKAY responses only, so a refused burst can still be answered before
 its last line operation has left the pipeline. It fails on a copy of the port
-whose B ignores the line operations still in flight. The marker exists only in the
-proof, so the bound checker asks for a weaker rule in simulation: an OKAY B
-needs some line write answered after the WLAST of its burst.
+whose B ignores the line operations still in flight. The marker exists only
+in the proof, so the bound checker asks for a weaker rule in simulation: an
+OKAY B needs some line write answered after the WLAST of its burst.
 
 The barrier proof fails on this RTL. A channel that arrives in the cycle in
 which it halts completes its group, so every member gets a release and a
