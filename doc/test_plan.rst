@@ -88,6 +88,17 @@ log records with the model, and fails on any assertion of the bound checkers.
        ``top_ro_feedback``, ``top_latency``
      - Results at and after the deadline, RDO collisions, stale results,
        feedback rules and the measured latencies.
+   * - ``top_cap_rejected``, ``top_cap_cancel``, ``top_cap_cut_reset``
+     - Capture records of rejected RDOs, of cancelled RDOs without a window
+       and of RDOs hit by both a stop and a readout reset. The two commands
+       come five cycles apart, the closest that two register writes can be
+       accepted.
+   * - ``top_cap_charge``, ``top_cap_tags``
+     - Integrated records of charge-sensing shots of every filter class, and
+       the tags of 68 RDOs on both inputs with collisions and busy rejections.
+   * - ``top_ro_update_edge``
+     - Host-update mode entered in each cycle from eight cycles before an
+       RDO's start to two after it, and around the end of its window.
    * - ``top_random``, ``top_random_ro``
      - Random programs on eight channels with host traffic, and with readout.
    * - ``sw_header``
