@@ -212,6 +212,7 @@ void Model::begin_cycle() {
   // set their pending flags and the results of the cycle are delivered
   for (int channel = 0; channel < NumChannels; ++channel) channel_issue(channel);
   rdo_arbitrate();
+  readout_mode_locks();
   rdo_start();
   readout_early_ends();
   readout_clear();

@@ -443,6 +443,7 @@ class Model {
   void rdo_cut(int channel);
   void readout_reset(int input);
   void readout_early_ends();
+  void readout_mode_locks();
   void results_written();
   void end_window(int input, unsigned source, unsigned lane);
   void readout_sample(int input, int lane, int16_t sample);
@@ -566,6 +567,7 @@ class Model {
 
   std::vector<RdoEntry> rdo_entries_;
   std::array<std::vector<BusySpan>, NumInputs> busy_spans_;
+  std::map<uint64_t, bool> mode_refusals_;  // MODE writes judged in C + 1, by effect cycle
   // Bytes of each memory word that hold a value the model knows. Memories
   // are not reset, so every word starts unknown.
   std::vector<uint8_t> known_;

@@ -198,9 +198,11 @@ void Model::rdo_start() {
     window.channel = entry.channel;
     window.end_at = entry.end_at;
 
-    // Host-update mode entered after the arbitration spoils the shot
-    // without a log.
-    if (state.update) window.invalid = true;
+    // The MODE lock keeps host-update mode out from the arbitration on.
+    if (state.update) {
+      errors_.push_back("model: input " + std::to_string(entry.input) +
+                        " is in host-update mode at the start of an accepted RDO");
+    }
   }
 }
 

@@ -47,6 +47,7 @@ void Model::readout_reset_state() {
   }
   rdo_entries_.clear();
   for (auto& spans : busy_spans_) spans.clear();
+  mode_refusals_.clear();
 }
 
 void Model::adc_input(int input, int16_t lane0, int16_t lane1, bool oor) {
@@ -322,6 +323,35 @@ void Model::readout_end() {
 // Registers
 // =============================================================================
 
+// A MODE write is judged in C + 1, after that cycle's arbitration, so the
+// arbitration of C + 2 is the first to see it. The register is locked from
+// S - 2 to S of every accepted RDO, cancelled ones included, and while the
+// window is scheduled or open.
+void Model::readout_mode_locks() {
+  for (const PendingWrite& write : pending_writes_) {
+    if (write.effect_cycle != cycle_ + LReg - 1 || write.strobe != 0xf ||
+        write.address < RegReadoutBase || write.address >= RegReadoutBase + NumInputs * RegReadoutSpan ||
+        (write.address & 0xff) != RegRoMode) {
+      continue;
+    }
+    const int input = static_cast<int>((write.address - RegReadoutBase) / RegReadoutSpan);
+    Input& state = inputs_[input];
+    bool committed = false;
+    for (const RdoEntry& entry : rdo_entries_) {
+      if (static_cast<int>(entry.input) == input && entry.arbitrated && entry.owner &&
+          entry.code == ErrNone) {
+        committed = true;
+      }
+    }
+    if (committed && !state.window.active) cover("ro_mode_locked_before_start");
+    const bool locked = committed || state.window.active;
+    mode_refusals_[write.effect_cycle] = locked;
+    if (locked) continue;
+    state.mode = write.data & 1;
+    state.update = (write.data >> 1) & 1;
+  }
+}
+
 bool Model::readout_mapped(uint32_t address) const {
   const uint32_t offset = address & 0xff;
   if (address >= RegReadoutBase && address < RegReadoutBase + NumInputs * RegReadoutSpan) {
@@ -366,13 +396,21 @@ bool Model::readout_write(uint32_t address, uint32_t data, RegResult* result) {
     return true;
   }
 
+  // MODE was judged and applied when it reached its register.
+  if (offset == RegRoMode) {
+    const auto judged = mode_refusals_.find(cycle_);
+    if (judged == mode_refusals_.end()) {
+      errors_.push_back("MODE write at " + std::to_string(address) + " was never judged");
+      return false;
+    }
+    const bool refused = judged->second;
+    mode_refusals_.erase(judged);
+    return refused ? refuse(ErrRegLocked) : true;
+  }
+
   // settings, locked while a window is scheduled or open
   if (state.window.active) return refuse(ErrRegLocked);
   switch (offset) {
-    case RegRoMode:
-      state.mode = data & 1;
-      state.update = (data >> 1) & 1;
-      return true;
     case RegRoDelay:
       if ((data & 0xffff) < static_cast<uint32_t>(MinRoDelay)) return refuse(ErrRegValue);
       state.ro_delay = data & 0xffff;
