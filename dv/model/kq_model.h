@@ -267,6 +267,7 @@ class Model {
     uint64_t last = 0;
     unsigned bit = 0;
     uint64_t tag = 0;
+    unsigned record_tag = 0;  // 4-bit tag of the capture records
     bool charge = false;
     DiscSet set;
     bool invalid = false;
@@ -292,6 +293,7 @@ class Model {
     uint32_t racc = 0;
     uint64_t reset_end = 0;  // first cycle out of readout reset
     Window window;
+    Window ending;  // window that a cut or readout reset ends in this cycle
     int16_t adc[AdcLanes] = {};
     bool oor = false;
   };
@@ -304,6 +306,7 @@ class Model {
     bool pending = false;
     bool unknown = false;  // value and invalid flag come from unknown weights
     uint64_t tag = 0;
+    unsigned record_tag = 0;
     uint64_t deliver_cycle = 0;
   };
 
@@ -446,8 +449,10 @@ class Model {
   void readout_mode_locks();
   void results_written();
   void end_window(int input, unsigned source, unsigned lane);
-  void readout_sample(int input, int lane, int16_t sample);
+  void readout_sample(Input& state, Window& window, int lane, int16_t sample);
+  void readout_take(int input, Window& window);
   void readout_finish(int input);
+  void readout_finish_ended(int input);
   void deliver_results();
   void decide(int channel);
   void apply_rules();
@@ -500,10 +505,10 @@ class Model {
   // capture
   void capture_reset_state();
   void capture_begin();
-  void capture_raw_cycle(int input);
+  void capture_raw_cycle(int input, const Window& window, bool last);
   void capture_raw_cut(int input);
   void capture_result(int input, const Window& window, uint64_t write_cycle, bool value,
-                      bool invalid, CaptureMatch match);
+                      bool invalid);
   void capture_emit(unsigned stream, CaptureRecord record);
   void capture_slot_done();
   void capture_resolve(unsigned stream, size_t count, bool inferred);

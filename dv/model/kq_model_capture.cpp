@@ -30,7 +30,6 @@ constexpr uint64_t AdmitWindow = 8;
 constexpr uint64_t HeldMargin  = 4;
 constexpr size_t DropChoices   = 64;
 constexpr uint64_t LooseHeader = uint64_t{0xff} << 48;
-constexpr uint64_t LooseFlags  = uint64_t{3} << 33;
 constexpr unsigned FullStrobe  = 0xffff;
 
 std::string hex(uint64_t value) {
@@ -45,9 +44,7 @@ std::string words_text(const uint64_t words[4]) {
 
 bool record_matches(const CaptureRecord& record, const uint64_t words[4]) {
   for (int word = 0; word < 4; ++word) {
-    uint64_t care = record.care[word];
-    if (word == 0) care &= ~CapTagMask;
-    if ((record.words[word] ^ words[word]) & care) return false;
+    if ((record.words[word] ^ words[word]) & record.care[word]) return false;
   }
   return true;
 }
@@ -212,16 +209,15 @@ void Model::capture_stop(const std::string& why) {
 // =============================================================================
 
 // Two samples of an open window, cut into records of eight
-void Model::capture_raw_cycle(int input) {
+void Model::capture_raw_cycle(int input, const Window& window, bool last) {
   CaptureState& state = capture_;
   if (!((state.ctrl >> input) & 1)) return;
-  const Window& window = inputs_[input].window;
   CaptureRecord& record = state.raw[input];
   unsigned& count = state.raw_count[input];
   if (count == 0) {
     record = CaptureRecord();
     record.words[0] = time_ | uint64_t{CapKindRaw} << 48 | uint64_t(input) << 50 |
-                      uint64_t{window.bit} << 51;
+                      uint64_t{window.bit} << 51 | uint64_t{window.record_tag} << 56;
     record.words[1] = (window.samples - AdcLanes) & 0x1ffffffffull;
     record.tag = window.tag;
   }
@@ -230,15 +226,15 @@ void Model::capture_raw_cycle(int input) {
     record.words[2 + count / 4] |= sample << (16 * (count % 4));
     ++count;
   }
-  if (count == CapRecordSamples || cycle_ == window.last) {
+  if (count == CapRecordSamples || last) {
     record.words[0] |= uint64_t{count} << 60;
     capture_emit(static_cast<unsigned>(input), record);
     count = 0;
   }
 }
 
-// A cut or readout reset may or may not write the partial record of the
-// window it ends, so the record is optional and only its header is compared.
+// A capture reset may or may not keep the partial record it meets, so the
+// record is optional and only its header is compared.
 void Model::capture_raw_cut(int input) {
   CaptureState& state = capture_;
   unsigned& count = state.raw_count[input];
@@ -251,27 +247,19 @@ void Model::capture_raw_cut(int input) {
   count = 0;
 }
 
-// The invalid write of a rejected or cancelled RDO may or may not make a
-// record (CaptureOptional). A window ended by a cut or readout reset must
-// make one, but its time and sums are open (CaptureFlags).
+// The time is W, or the cycle in which a cut or readout reset ended the
+// window. A charge-sensing record carries zero sums.
 void Model::capture_result(int input, const Window& window, uint64_t write_cycle, bool value,
-                           bool invalid, CaptureMatch match) {
+                           bool invalid) {
   CaptureRecord record;
   record.words[0] = time_ | uint64_t{CapKindResult} << 48 | uint64_t(input) << 50 |
-                    uint64_t{window.bit} << 51;
+                    uint64_t{window.bit} << 51 | uint64_t{window.record_tag} << 56;
   record.words[1] = (value ? 1ull << 33 : 0) | (invalid ? 1ull << 34 : 0);
-  record.words[2] = static_cast<uint64_t>(window.sum_i);
-  record.words[3] = static_cast<uint64_t>(window.sum_q);
+  record.words[2] = window.charge ? 0 : static_cast<uint64_t>(window.sum_i);
+  record.words[3] = window.charge ? 0 : static_cast<uint64_t>(window.sum_q);
   record.tag = window.tag;
   record.made = write_cycle;
-  if (window.charge || window.unknown) record.care[2] = record.care[3] = 0;
-  if (window.unknown) record.care[1] = 0;
-  if (match != CaptureExact) {
-    record.optional = match == CaptureOptional;
-    record.care[0] = LooseHeader;
-    record.care[1] = LooseFlags;
-    record.care[2] = record.care[3] = 0;
-  }
+  if (window.unknown) record.care[1] = record.care[2] = record.care[3] = 0;
   if (write_cycle > cycle_) {
     capture_.due.push_back(record);
   } else if (capture_.ctrl & 4) {
@@ -430,16 +418,6 @@ void Model::capture_slot_done() {
     if (record.optional) {
       ++state.totals.optional;
       notes_.push_back(where + " is an optional record");
-    }
-
-    // Tag numbering is free, so only one tag per RDO is required.
-    const uint64_t tag = (slot.words[0] & CapTagMask) >> 56;
-    const auto known = state.tags.find(record.tag);
-    if (known == state.tags.end()) {
-      state.tags[record.tag] = tag;
-    } else if (known->second != tag) {
-      errors_.push_back(where + " has tag " + std::to_string(tag) + ", earlier records of its RDO " +
-                        std::to_string(known->second));
     }
   }
 }

@@ -42,15 +42,12 @@ constexpr unsigned CapMinSizeLog2   = 12;
 constexpr unsigned CapMaxSizeLog2   = 32;
 constexpr unsigned CapMaxBeats      = 16;
 constexpr unsigned CapMaxBursts     = 4;
-constexpr uint64_t CapTagMask       = uint64_t{0xf} << 56;
+constexpr unsigned CapTagCount      = 16;
 constexpr uint64_t CapFifoRecords   = 32;
 
 // =============================================================================
 // State
 // =============================================================================
-
-// How much of a result record is compared
-enum CaptureMatch { CaptureExact, CaptureFlags, CaptureOptional };
 
 // One record as the model expects it. Bits clear in care are not compared,
 // and an optional record may be missing from the ring without a drop.
@@ -132,7 +129,6 @@ struct CaptureState {
   std::vector<CaptureRecord> due;
   std::array<CaptureRecord, 2> raw;
   std::array<unsigned, 2> raw_count = {};
-  std::map<uint64_t, uint64_t> tags;  // model tag to the tag seen in the ring
   std::map<int, CaptureBurst> bursts;
   std::map<uint64_t, CaptureSlot> slots;
   std::deque<std::pair<uint64_t, uint64_t>> sent;  // production and last beat of written records

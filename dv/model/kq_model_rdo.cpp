@@ -160,6 +160,7 @@ void Model::rdo_start() {
     OutcomeBit& bit = bits_[entry.bit];
     bit.pending = true;
     bit.tag = entry.tag;
+    bit.record_tag = (bit.record_tag + 1) % CapTagCount;
 
     const bool rejected = entry.code != ErrNone;
     const bool no_window = entry.cancel == CancelReset ||
@@ -171,10 +172,6 @@ void Model::rdo_start() {
       }
       post_result(static_cast<int>(entry.input), entry.bit, entry.tag, cycle_, false, true);
       results_in_flight_.back().quiet = true;
-      Window written;
-      written.bit = entry.bit;
-      written.tag = entry.tag;
-      capture_result(static_cast<int>(entry.input), written, cycle_, false, true, CaptureOptional);
       shots_.push_back({static_cast<int>(entry.input), entry.bit, cycle_, cycle_ + LDeliver, false,
                         true, rejected, !rejected, 0, 0, 0});
       continue;
@@ -193,6 +190,7 @@ void Model::rdo_start() {
     window.last = window.open + entry.window - 1;
     window.bit = entry.bit;
     window.tag = entry.tag;
+    window.record_tag = bit.record_tag;
     window.charge = (state.mode & 1) != 0;
     window.set = state.sets[entry.set];
     window.channel = entry.channel;
@@ -267,25 +265,23 @@ void Model::readout_reset(int input) {
         entry.code != ErrNone) {
       continue;
     }
-    // A window that a cut already ends is written and logged once.
-    if (entry.cancel == CancelCut && entry.end_at != ~uint64_t{0}) continue;
+    // Every RDO left here starts in R or R + 1 and so never opens its
+    // window, which wins over a cut that would end the window later.
     entry.cancel = CancelReset;
   }
   for (BusySpan& span : busy_spans_[input]) span.free_from = std::min(span.free_from, cycle_);
   state.reset_end = cycle_ + ReadoutResetCycles;
 }
 
-// The window yields one invalid result through the normal result path.
+// The window takes in the samples of the cycle E that ends it and then
+// yields one invalid result through the normal result path.
 void Model::end_window(int input, unsigned source, unsigned lane) {
-  Window& window = inputs_[input].window;
-  post_result(input, window.bit, window.tag, cycle_ + LResult - LDeliver, false, true);
-  capture_raw_cut(input);
-  capture_result(input, window, cycle_ + LResult - LDeliver, false, true, CaptureFlags);
-  shots_.push_back({input, window.bit, cycle_, cycle_ + LResult, false, true, false, true,
-                    window.sum_i, window.sum_q, 0});
-  log_lane_event(lane, source, ErrRdoCut, window.bit);
+  Input& state = inputs_[input];
+  log_lane_event(lane, source, ErrRdoCut, state.window.bit);
   ++counts_.cut;
-  window.active = false;
+  state.ending = state.window;
+  state.ending.end_at = cycle_;
+  state.window.active = false;
 }
 
 void Model::readout_early_ends() {

@@ -217,9 +217,8 @@ void Model::apply_rules() {
 // End of a cycle, samples taken at the rising edge
 // =============================================================================
 
-void Model::readout_sample(int input, int lane, int16_t sample) {
-  Input& state = inputs_[input];
-  Window& window = state.window;
+void Model::readout_sample(Input& state, Window& window, int lane, int16_t sample) {
+  const int input = static_cast<int>(&state - inputs_.data());
   const uint64_t index = window.samples++;
   if (full_scale(sample)) {
     window.invalid = true;
@@ -295,10 +294,32 @@ void Model::readout_finish(int input) {
 
   cover(window.charge ? "ro_window_charge" : "ro_window_reflect");
   post_result(input, window.bit, window.tag, cycle_ + LResult - LDeliver, value, invalid,
-              window.unknown, !window.charge, window.sum_i, window.sum_q);
-  capture_result(input, window, cycle_ + LResult - LDeliver, value, invalid, CaptureExact);
+              window.unknown, true, window.sum_i, window.sum_q);
+  capture_result(input, window, cycle_ + LResult - LDeliver, value, invalid);
   shots_.push_back({input, window.bit, cycle_, cycle_ + LResult, value, invalid, false, false,
                     window.sum_i, window.sum_q, decision});
+  window.active = false;
+}
+
+// The ADC samples of one cycle into an open window
+void Model::readout_take(int input, Window& window) {
+  Input& state = inputs_[input];
+  if (state.oor) {
+    window.invalid = true;
+    cover("ro_oor_in_window");
+  }
+  for (int lane = 0; lane < AdcLanes; ++lane) readout_sample(state, window, lane, state.adc[lane]);
+}
+
+// A window ended by a cut or readout reset in E has taken the samples up to
+// E. Its result is invalid with value 0 and the partial sums.
+void Model::readout_finish_ended(int input) {
+  Window& window = inputs_[input].ending;
+  const uint64_t write_cycle = cycle_ + LResult - LDeliver;
+  post_result(input, window.bit, window.tag, write_cycle, false, true);
+  capture_result(input, window, write_cycle, false, true);
+  shots_.push_back({input, window.bit, cycle_, cycle_ + LResult, false, true, false, true,
+                    window.sum_i, window.sum_q, 0});
   window.active = false;
 }
 
@@ -307,13 +328,18 @@ void Model::readout_end() {
     Input& state = inputs_[input];
     Window& window = state.window;
     if (window.active && cycle_ >= window.open && cycle_ <= window.last) {
-      if (state.oor) {
-        window.invalid = true;
-        cover("ro_oor_in_window");
-      }
-      for (int lane = 0; lane < AdcLanes; ++lane) readout_sample(input, lane, state.adc[lane]);
-      capture_raw_cycle(input);
+      readout_take(input, window);
+      capture_raw_cycle(input, window, cycle_ == window.last);
       if (cycle_ == window.last) readout_finish(input);
+    }
+    Window& ending = state.ending;
+    if (ending.active && cycle_ == ending.end_at) {
+      const bool open = cycle_ >= ending.open && cycle_ <= ending.last;
+      if (open) {
+        readout_take(input, ending);
+        capture_raw_cycle(input, ending, true);
+      }
+      readout_finish_ended(input);
     }
     state.racc += 2 * state.nco_freq;
   }
