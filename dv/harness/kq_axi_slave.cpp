@@ -119,6 +119,7 @@ void AxiSlave::observe(const Inputs& in, const Outputs& out) {
   const uint64_t cycle = bench_->cycle();
   check_hold(in, out);
   const bool new_address = out.cap_awvalid && !aw_waiting_;
+  const bool w_offer = out.cap_wvalid && !w_waiting_;
 
   // write address
   if (out.cap_awvalid && in.cap_awready) {
@@ -167,7 +168,8 @@ void AxiSlave::observe(const Inputs& in, const Outputs& out) {
   aw_waiting_ = out.cap_awvalid && !in.cap_awready;
   w_waiting_ = out.cap_wvalid && !in.cap_wready;
   held_ = out;
-  bench_->model.capture_port(out.cap_awvalid || out.cap_wvalid || !bursts_.empty(), new_address);
+  bench_->model.capture_port(out.cap_awvalid || out.cap_wvalid || !bursts_.empty(), new_address,
+                             w_offer);
 
   for (const Burst& burst : bursts_) {
     if (burst.beats <= burst.length && cycle - burst.aw_cycle > BeatLimit) {

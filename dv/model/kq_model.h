@@ -138,7 +138,7 @@ class Model {
   int capture_aw(uint64_t address, unsigned length);
   void capture_w(int handle, const uint64_t data[2], unsigned strobe);
   void capture_b(int handle, unsigned resp);
-  void capture_port(bool busy, bool new_address);
+  void capture_port(bool busy, bool new_address, bool w_offer);
   const CaptureTotals& capture_totals() const { return capture_.totals; }
   unsigned capture_ctrl() const { return capture_.ctrl; }
   uint64_t capture_ring_base() const { return capture_.base; }
@@ -504,18 +504,18 @@ class Model {
 
   // capture
   void capture_reset_state();
+  bool capture_reset_due(uint64_t effect) const;
+  bool capture_idle_now() const;
+  const CaptureView& capture_view(uint64_t cycle);
   void capture_begin();
+  void capture_admit();
+  void capture_drain_done();
   void capture_raw_cycle(int input, const Window& window, bool last);
-  void capture_raw_cut(int input);
   void capture_result(int input, const Window& window, uint64_t write_cycle, bool value,
                       bool invalid);
-  void capture_emit(unsigned stream, CaptureRecord record);
+  void capture_emit(unsigned stream, CaptureRecord record, uint64_t made);
   void capture_slot_done();
-  void capture_resolve(unsigned stream, size_t count, bool inferred);
   void capture_stop(const std::string& why);
-  void capture_judge_drops();
-  bool capture_idle() const;
-  bool capture_busy() const;
   bool capture_write(uint32_t address, uint32_t data, RegResult* result);
   uint32_t capture_read(uint32_t address, RegResult* result);
   unsigned capture_irq_unknown() const;

@@ -11,26 +11,8 @@ namespace kq {
 
 namespace {
 
-// The engine has no fixed latency, so the model judges it idle only after
-// this many cycles without production or port traffic. Records still
-// unwritten by then were dropped.
-constexpr uint64_t IdleSlack = 64;
-
-// cycles with a burst outstanding before STATUS must read busy
-constexpr uint64_t BusySlack = 3;
-
-// cycles from a response to the WPTR or STATUS change it causes
-constexpr uint64_t PointerSlack = 16;
-
-constexpr size_t WptrHistory   = 64;
-constexpr size_t RingHistory   = 16384;
-constexpr size_t SentHistory   = 4096;
-constexpr uint64_t DropFloor   = 28;
-constexpr uint64_t AdmitWindow = 8;
-constexpr uint64_t HeldMargin  = 4;
-constexpr size_t DropChoices   = 64;
-constexpr uint64_t LooseHeader = uint64_t{0xff} << 48;
-constexpr unsigned FullStrobe  = 0xffff;
+constexpr size_t ViewHistory  = 8;
+constexpr unsigned FullStrobe = 0xffff;
 
 std::string hex(uint64_t value) {
   char text[24];
@@ -55,135 +37,158 @@ bool record_matches(const CaptureRecord& record, const uint64_t words[4]) {
 // State
 // =============================================================================
 
-void Model::capture_reset_state() {
-  capture_ = CaptureState();
-  capture_.last_activity = cycle_;
-  capture_.busy_from = cycle_;
+void Model::capture_reset_state() { capture_ = CaptureState(); }
+
+// A capture reset accepted in C drains from C + 3 and keeps STATUS busy
+// from C + 2.
+bool Model::capture_reset_due(uint64_t effect) const {
+  for (const PendingWrite& write : pending_writes_) {
+    if (write.effect_cycle == effect && write.address == RegCapBase + RegCapCmd &&
+        write.strobe == 0xf && (write.data & 1)) {
+      return true;
+    }
+  }
+  return false;
 }
 
-bool Model::capture_idle() const {
-  return capture_.bursts.empty() && !capture_.port_busy &&
-         cycle_ > capture_.last_activity + IdleSlack;
+// STATUS idle of this cycle, before the apply of this cycle's writes
+bool Model::capture_idle_now() const {
+  const CaptureState& state = capture_;
+  if (state.draining || state.error_draining) return false;
+  if (capture_reset_due(cycle_) || capture_reset_due(cycle_ + 1)) return false;
+
+  // A raw record is open from two cycles after its first sample until the
+  // cycle it completes.
+  for (int input = 0; input < NumInputs; ++input) {
+    if (state.raw_count[input] != 0 && cycle_ >= state.raw_first[input] + 2) return false;
+  }
+  for (const CaptureRecord& record : state.due) {
+    if (record.stream < NumInputs && record.made == cycle_) return false;
+  }
+  for (const CaptureRecord& record : state.expected) {
+    if (record.made < cycle_) return false;
+  }
+  return true;
 }
 
-bool Model::capture_busy() const {
-  return !capture_.bursts.empty() && cycle_ >= capture_.busy_from + BusySlack;
+const CaptureView& Model::capture_view(uint64_t cycle) {
+  for (const CaptureView& view : capture_.views) {
+    if (view.cycle == cycle) return view;
+  }
+  errors_.push_back("model: no capture state kept for cycle " + std::to_string(cycle));
+  static const CaptureView none{0, true, false, false};
+  return none;
 }
 
-// Records due this cycle, drain ends, and drops found once the engine is quiet
+// Settings are judged in C + 1. CTRL also takes effect there, so raw
+// capture enabled while a window is open starts with the sample of C + 1.
 void Model::capture_begin() {
   CaptureState& state = capture_;
-  for (auto record = state.due.begin(); record != state.due.end();) {
-    if (record->made != cycle_) {
-      ++record;
+  state.views.push_back(
+      {cycle_, capture_idle_now(), state.draining || state.error_draining, state.ctrl != 0});
+  while (state.views.size() > ViewHistory) state.views.pop_front();
+
+  for (const PendingWrite& write : pending_writes_) {
+    if (write.effect_cycle != cycle_ + LReg - 1 || write.address != RegCapBase + RegCapCtrl ||
+        write.strobe != 0xf) {
       continue;
     }
-    const unsigned input = static_cast<unsigned>((record->words[0] >> 50) & 1);
-    if (state.ctrl & 4) capture_emit(2 + input, *record);
-    record = state.due.erase(record);
+    const CaptureView& view = state.views.back();
+    if (view.draining || (state.ctrl != 0 && !view.idle)) continue;
+    if (state.ctrl == 0 && (write.data & 7) != 0) state.overflow_armed = true;
+    state.ctrl = write.data & 7;
+    state.ever_enabled |= state.ctrl != 0;
   }
-  if (state.bursts.empty()) state.busy_from = cycle_;
-
-  if (capture_idle()) {
-    for (unsigned stream = 0; stream < state.streams.size(); ++stream) {
-      capture_resolve(stream, state.streams[stream].size(), true);
-    }
-    capture_judge_drops();
-    if (state.draining) {
-      state.draining = false;
-      state.wptr = 0;
-      state.okay_records = 0;
-      state.next_offset = 0;
-      state.order_known = true;
-      state.slots.clear();
-      state.wptr_history.clear();
-    }
-  }
-
-  state.wptr_history.emplace_back(cycle_, state.wptr);
-  while (state.wptr_history.size() > WptrHistory) state.wptr_history.pop_front();
-  state.rings.push_back({cycle_, state.wptr, state.rptr});
-  while (state.rings.size() > RingHistory) state.rings.pop_front();
 }
 
-// Once every record is settled, each drop must have met a FIFO holding at
-// least DropFloor records or a ring within two records of full. The floor
-// sits four records below the FIFO's 32, because occupancy is only seen at
-// the port and admission lags production by a few cycles.
-void Model::capture_judge_drops() {
+void Model::capture_emit(unsigned stream, CaptureRecord record, uint64_t made) {
+  record.stream = stream;
+  record.made = made;
+  capture_.due.push_back(record);
+}
+
+// Records that complete in this cycle, in source order, after the W channel
+// of this cycle has freed its records
+void Model::capture_admit() {
   CaptureState& state = capture_;
   const uint64_t ring = uint64_t{1} << state.size_log2;
-  const uint64_t capacity = ring / CapRecordBytes - 1;
-  for (const uint64_t made : state.drop_cycles) {
-    if (state.rings.empty() || made < state.rings.front().cycle) continue;
-    bool explained = false;
-    for (uint64_t at = made; at <= made + AdmitWindow && !explained; ++at) {
-      uint64_t queued = 0;
-      for (const auto& [record_made, record_sent] : state.sent) {
-        if (record_made <= at + AdmitWindow && record_sent > at) ++queued;
-      }
-      const CaptureRing& pointers = state.rings[std::min<uint64_t>(at - state.rings.front().cycle,
-                                                                   state.rings.size() - 1)];
-      const uint64_t held = ((pointers.wptr - pointers.rptr) & (ring - 1)) / CapRecordBytes;
-      explained = queued >= DropFloor || held + queued + 2 >= capacity;
-    }
-    if (!explained) {
-      errors_.push_back("capture record produced at time " + std::to_string(time_at(made)) +
-                        " was dropped with fewer than " + std::to_string(DropFloor) +
-                        " records queued and room in the ring");
+  while (!state.rptr_writes.empty() && state.rptr_writes.front().first < cycle_) {
+    state.rptr_admit = state.rptr_writes.front().second;
+    state.rptr_writes.pop_front();
+  }
+
+  std::vector<CaptureRecord> now;
+  for (auto record = state.due.begin(); record != state.due.end();) {
+    if (record->made == cycle_) {
+      now.push_back(*record);
+      record = state.due.erase(record);
+    } else {
+      ++record;
     }
   }
-  state.drop_cycles.clear();
-}
+  std::stable_sort(now.begin(), now.end(), [](const CaptureRecord& a, const CaptureRecord& b) {
+    return a.stream < b.stream;
+  });
 
-void Model::capture_emit(unsigned stream, CaptureRecord record) {
-  CaptureState& state = capture_;
-  record.made = cycle_;
-  state.last_activity = cycle_;
-  // A draining engine drops every new record. A stopped one keeps what its
-  // FIFO holds, so only a record beyond the FIFO and a few staging
-  // registers is surely dropped.
-  if (state.draining || state.stopped) {
-    if (record.optional) return;
-    state.drops_unsure = true;
-    ++state.held_records;
-    const bool sure = state.draining || state.held_records == CapFifoRecords + HeldMargin;
-    if (sure && state.overflow_armed) {
-      state.overflow_armed = false;
+  for (const CaptureRecord& record : now) {
+    if (record.stream >= NumInputs && !(state.ctrl & 4)) continue;
+    ++state.totals.produced;
+
+    // Records queued when a write error comes are thrown away uncounted.
+    if (state.stopped && state.stop_cycle == cycle_) {
+      ++state.totals.discarded;
+      continue;
+    }
+    const bool accepting = !state.draining && !state.stopped && !state.error_draining &&
+                           state.drain_end + 1 != cycle_;
+    size_t staged = 0;
+    for (const CaptureHeld& held : state.held) {
+      if (held.admitted == cycle_ || (held.admitted < cycle_ && held.header >= cycle_)) ++staged;
+    }
+    const bool room = state.held.size() < CapFifoRecords && staged < CapStageRecords;
+    const bool slot = ((state.admit_offset + CapRecordBytes - state.rptr_admit) & (ring - 1)) != 0;
+    if (!accepting || !room || !slot) {
+      ++state.totals.dropped;
+      if (state.drops != 0xffffffffu) ++state.drops;
       state.overflow_seen = true;
-      const uint64_t from = state.draining ? cycle_ : state.stop_cycle;
-      log_event(SrcCapture, ErrCaptureOverflow, 0, time_at(from), time_at(cycle_ + PointerSlack));
+      // The drop is logged in the cycle after the record completes, with
+      // the counter step.
+      if (state.overflow_armed) {
+        state.overflow_armed = false;
+        log_event(SrcCapture, ErrCaptureOverflow, 0, time_at(cycle_ + 1), time_at(cycle_ + 1));
+      }
+      continue;
     }
-    return;
+
+    const uint64_t header =
+        std::max(cycle_ + 1, state.header_written ? state.last_header + 2 : cycle_ + 1);
+    state.last_header = header;
+    state.header_written = true;
+    state.held.push_back({cycle_, header});
+    state.expected.push_back(record);
+    state.admit_offset = (state.admit_offset + CapRecordBytes) & (ring - 1);
   }
-  if (!record.optional) ++state.totals.produced;
-  state.streams[stream].push_back(record);
 }
 
-// Drops of the first count records of a stream
-void Model::capture_resolve(unsigned stream, size_t count, bool inferred) {
+// The drain ends once nothing is outstanding and throws away what the
+// staging queue and the FIFO still hold.
+void Model::capture_drain_done() {
   CaptureState& state = capture_;
-  std::deque<CaptureRecord>& queue = state.streams[stream];
-  for (size_t index = 0; index < count && !queue.empty(); ++index) {
-    const CaptureRecord record = queue.front();
-    queue.pop_front();
-    if (record.optional) continue;
-    ++state.totals.dropped;
-    if (!inferred) ++state.totals.skipped;
-    state.drop_cycles.push_back(record.made);
-    if (state.drops != 0xffffffffu) ++state.drops;
-    state.overflow_seen = true;
-    if (state.overflow_armed) {
-      // The drop found first need not be the first one, so the entry may
-      // come from any record still unwritten.
-      uint64_t earliest = record.made;
-      for (const auto& other : state.streams) {
-        if (!other.empty()) earliest = std::min(earliest, other.front().made);
-      }
-      state.overflow_armed = false;
-      log_event(SrcCapture, ErrCaptureOverflow, 0, time_at(earliest), time_);
-    }
+  state.drain_end = cycle_;
+  state.totals.discarded += state.expected.size();
+  state.expected.clear();
+  state.held.clear();
+  state.slots.clear();
+  state.header_written = false;
+  state.w_offer_odd = false;
+  if (state.draining) {
+    state.draining = false;
+    state.wptr = 0;
   }
+  state.error_draining = false;
+  state.admit_offset = state.wptr;
+  state.next_offset = state.wptr;
+  state.order_known = true;
 }
 
 void Model::capture_stop(const std::string& why) {
@@ -192,15 +197,9 @@ void Model::capture_stop(const std::string& why) {
   if (state.stopped) return;
   state.stopped = true;
   state.stop_cycle = cycle_;
-  state.held_records = 0;
+  state.error_draining = true;
   state.order_known = false;
-  bool pending = false;
-  for (const auto& queue : state.streams) {
-    for (const CaptureRecord& record : queue) pending |= !record.optional;
-  }
-  if (pending) state.drops_unsure = true;
-  for (auto& queue : state.streams) queue.clear();
-  log_event(SrcCapture, ErrCaptureWrite, 0, time_at(cycle_ - 2), time_at(cycle_ + PointerSlack));
+  log_event(SrcCapture, ErrCaptureWrite, 0);
   notes_.push_back("capture stopped: " + why);
 }
 
@@ -208,7 +207,8 @@ void Model::capture_stop(const std::string& why) {
 // Records from the readout
 // =============================================================================
 
-// Two samples of an open window, cut into records of eight
+// Two samples of an open window, cut into records of eight. A raw record
+// completes one cycle after its last sample.
 void Model::capture_raw_cycle(int input, const Window& window, bool last) {
   CaptureState& state = capture_;
   if (!((state.ctrl >> input) & 1)) return;
@@ -220,6 +220,7 @@ void Model::capture_raw_cycle(int input, const Window& window, bool last) {
                       uint64_t{window.bit} << 51 | uint64_t{window.record_tag} << 56;
     record.words[1] = (window.samples - AdcLanes) & 0x1ffffffffull;
     record.tag = window.tag;
+    state.raw_first[input] = cycle_;
   }
   for (int lane = 0; lane < AdcLanes; ++lane) {
     const uint64_t sample = static_cast<uint16_t>(inputs_[input].adc[lane]);
@@ -228,23 +229,9 @@ void Model::capture_raw_cycle(int input, const Window& window, bool last) {
   }
   if (count == CapRecordSamples || last) {
     record.words[0] |= uint64_t{count} << 60;
-    capture_emit(static_cast<unsigned>(input), record);
+    capture_emit(static_cast<unsigned>(input), record, cycle_ + 1);
     count = 0;
   }
-}
-
-// A capture reset may or may not keep the partial record it meets, so the
-// record is optional and only its header is compared.
-void Model::capture_raw_cut(int input) {
-  CaptureState& state = capture_;
-  unsigned& count = state.raw_count[input];
-  if (count == 0) return;
-  CaptureRecord record = state.raw[input];
-  record.optional = true;
-  record.care[0] = LooseHeader;
-  record.care[1] = record.care[2] = record.care[3] = 0;
-  capture_emit(static_cast<unsigned>(input), record);
-  count = 0;
 }
 
 // The time is W, or the cycle in which a cut or readout reset ended the
@@ -258,25 +245,30 @@ void Model::capture_result(int input, const Window& window, uint64_t write_cycle
   record.words[2] = window.charge ? 0 : static_cast<uint64_t>(window.sum_i);
   record.words[3] = window.charge ? 0 : static_cast<uint64_t>(window.sum_q);
   record.tag = window.tag;
-  record.made = write_cycle;
   if (window.unknown) record.care[1] = record.care[2] = record.care[3] = 0;
-  if (write_cycle > cycle_) {
-    capture_.due.push_back(record);
-  } else if (capture_.ctrl & 4) {
-    capture_emit(2 + static_cast<unsigned>(input), record);
-  }
+  capture_emit(NumInputs + static_cast<unsigned>(input), record, write_cycle);
 }
 
 // =============================================================================
 // Capture master port
 // =============================================================================
 
-void Model::capture_port(bool busy, bool new_address) {
+void Model::capture_port(bool busy, bool new_address, bool w_offer) {
   CaptureState& state = capture_;
-  state.port_busy = busy;
-  if (busy) state.last_activity = cycle_;
+
+  // A record leaves the count of held records when its second beat is
+  // first offered.
+  if (w_offer) {
+    if (state.w_offer_odd && !state.held.empty()) state.held.pop_front();
+    state.w_offer_odd = !state.w_offer_odd;
+  }
+
+  const bool drain_running = state.draining || (state.error_draining && cycle_ > state.stop_cycle);
+  if (drain_running && !busy) capture_drain_done();
+  capture_admit();
+
   if (!new_address) return;
-  if (state.draining && cycle_ > state.reset_cycle + 1) {
+  if (state.draining) {
     errors_.push_back("capture master presents a new address during the capture reset drain");
   }
   if (state.stopped && cycle_ > state.stop_cycle + 1) {
@@ -294,7 +286,6 @@ int Model::capture_aw(uint64_t address, unsigned length) {
   burst.length = length;
   burst.aw_cycle = cycle_;
   ++state.totals.bursts;
-  state.last_activity = cycle_;
 
   const uint64_t offset = address - state.base;
   if (address < state.base || offset + bytes > ring) {
@@ -339,7 +330,6 @@ void Model::capture_b(int handle, unsigned resp) {
   }
   const CaptureBurst burst = found->second;
   state.bursts.erase(found);
-  state.last_activity = cycle_;
   if (burst.data.size() != burst.length + 1) {
     errors_.push_back("capture burst at " + hex(burst.address) + " answered with " +
                       std::to_string(burst.data.size()) + " beats for AWLEN " +
@@ -350,6 +340,8 @@ void Model::capture_b(int handle, unsigned resp) {
     return;
   }
 
+  // A response during a drain or after an error stop never moves WPTR.
+  if (state.draining || state.stopped) return;
   const uint64_t ring = uint64_t{1} << state.size_log2;
   for (size_t beat = 0; beat < burst.data.size(); ++beat) {
     const unsigned strobe = burst.strobe[beat];
@@ -369,13 +361,12 @@ void Model::capture_b(int handle, unsigned resp) {
     slot.words[2 * half] = burst.data[beat][0];
     slot.words[2 * half + 1] = burst.data[beat][1];
     slot.written[half] = true;
-    slot.sent = std::max(slot.sent, burst.cycles[beat]);
   }
   capture_slot_done();
 }
 
 // Records complete in ring order advance WPTR and are compared with the
-// stream their header names.
+// admitted records in their order.
 void Model::capture_slot_done() {
   CaptureState& state = capture_;
   const uint64_t ring = uint64_t{1} << state.size_log2;
@@ -388,36 +379,19 @@ void Model::capture_slot_done() {
     state.slots.erase(found);
     const uint32_t offset = state.wptr;
     state.wptr = static_cast<uint32_t>((state.wptr + CapRecordBytes) % ring);
-    ++state.okay_records;
-    if (state.draining) continue;
 
-    const unsigned kind = static_cast<unsigned>((slot.words[0] >> 48) & 3);
-    const unsigned input = static_cast<unsigned>((slot.words[0] >> 50) & 1);
     const std::string where = "capture record at ring offset " + hex(offset) + " (" +
                               words_text(slot.words) + ")";
-    if (kind != CapKindRaw && kind != CapKindResult) {
-      errors_.push_back(where + " has kind " + std::to_string(kind));
+    if (state.expected.empty()) {
+      errors_.push_back(where + " was never admitted");
       continue;
     }
-    const unsigned stream = (kind == CapKindRaw ? 0 : 2) + input;
-    std::deque<CaptureRecord>& queue = state.streams[stream];
-    size_t index = 0;
-    while (index < queue.size() && !record_matches(queue[index], slot.words)) ++index;
-    if (index == queue.size()) {
-      errors_.push_back(where + " matches no expected record" +
-                        (queue.empty() ? std::string(", none is expected")
-                                       : ", next expected " + words_text(queue.front().words)));
-      continue;
-    }
-    capture_resolve(stream, index, false);
-    const CaptureRecord record = queue.front();
-    queue.pop_front();
+    const CaptureRecord record = state.expected.front();
+    state.expected.pop_front();
     ++state.totals.checked;
-    state.sent.emplace_back(record.made, slot.sent);
-    while (state.sent.size() > SentHistory) state.sent.pop_front();
-    if (record.optional) {
-      ++state.totals.optional;
-      notes_.push_back(where + " is an optional record");
+    if (!record_matches(record, slot.words)) {
+      errors_.push_back(where + " differs from the next admitted record " +
+                        words_text(record.words));
     }
   }
 }
@@ -426,7 +400,8 @@ void Model::capture_slot_done() {
 // Registers
 // =============================================================================
 
-// Returns false when the write is refused.
+// Returns false when the write is refused. The drain and the lock are
+// judged in C + 1, and CTRL took effect there.
 bool Model::capture_write(uint32_t address, uint32_t data, RegResult* result) {
   CaptureState& state = capture_;
   const uint32_t offset = address & 0xff;
@@ -436,53 +411,29 @@ bool Model::capture_write(uint32_t address, uint32_t data, RegResult* result) {
     return false;
   };
 
-  if (offset != RegCapCmd && state.draining) {
-    if (!state.bursts.empty()) return refuse(ErrSoftReset);
-    errors_.push_back("capture register write at " + hex(address) +
-                      " meets the end of a capture reset drain, whose cycle is not defined");
-    return false;
-  }
-
+  const CaptureView& view = capture_view(cycle_ - LReg + 1);
+  if (offset != RegCapCmd && view.draining) return refuse(ErrSoftReset);
   const bool lockable = offset == RegCapCtrl || offset == RegCapBaseLo ||
                         offset == RegCapBaseHi || offset == RegCapSize;
-  if (lockable && state.ctrl != 0 && !capture_idle()) {
-    if (capture_busy()) return refuse(ErrRegLocked);
-    errors_.push_back("capture setting write at " + hex(address) +
-                      " while the engine may or may not be idle");
-    return false;
-  }
+  if (lockable && view.enabled && !view.idle) return refuse(ErrRegLocked);
 
   switch (offset) {
     case RegCapCtrl:
-      if (state.ctrl == 0 && (data & 7) != 0) state.overflow_armed = true;
-      state.ctrl = data & 7;
-      state.ever_enabled |= state.ctrl != 0;
       return true;
     case RegCapCmd:
       if (data & 1) {
         if (!state.bursts.empty()) cover("capture_reset_in_flight");
         state.draining = true;
-        state.reset_cycle = cycle_;
-        state.held_records = 0;
+        state.stopped = false;
         state.order_known = false;
-        state.stopped = false;
-        state.stop_cleared = true;
-        state.clear_cycle = cycle_;
-        state.overflow_unsure = true;
-        for (const auto& queue : state.streams) {
-          for (const CaptureRecord& record : queue) {
-            if (!record.optional) state.drops_unsure = true;
-          }
-        }
-        for (auto& queue : state.streams) queue.clear();
-        for (int input = 0; input < NumInputs; ++input) {
-          if (state.raw_count[input] != 0) capture_raw_cut(input);
-        }
       }
-      if (data & 2) {
+      if ((data & 2) && state.stopped) {
         state.stopped = false;
-        state.stop_cleared = true;
-        state.clear_cycle = cycle_;
+        if (!state.error_draining && !state.draining) {
+          state.admit_offset = state.wptr;
+          state.next_offset = state.wptr;
+          state.order_known = true;
+        }
       }
       return true;
     case RegCapBaseLo: {
@@ -506,47 +457,31 @@ bool Model::capture_write(uint32_t address, uint32_t data, RegResult* result) {
     }
     case RegCapRptr:
       state.rptr = data;
+      state.rptr_writes.emplace_back(cycle_, data);
       return true;
     case RegCapThreshold:
       state.threshold = data;
       return true;
-    case RegCapDrops: {
+    case RegCapDrops:
       state.drops = 0;
+      state.overflow_seen = false;
       state.overflow_armed = true;
-      state.overflow_unsure = true;
-      bool pending = state.draining || state.stopped;
-      for (const auto& queue : state.streams) {
-        for (const CaptureRecord& record : queue) pending |= !record.optional;
-      }
-      state.drops_unsure = pending;
       return true;
-    }
     default:
       return true;
   }
 }
 
 uint32_t Model::capture_read(uint32_t address, RegResult* result) {
+  (void)result;
   const CaptureState& state = capture_;
   switch (address & 0xff) {
     case RegCapCtrl:
       return state.ctrl;
     case RegCapStatus: {
       uint32_t value = state.overflow_seen ? CapStatusOverflow : 0;
-      if (capture_idle()) {
-        value |= CapStatusIdle;
-      } else if (!capture_busy()) {
-        result->care &= ~CapStatusIdle;
-      }
+      if (capture_view(cycle_).idle) value |= CapStatusIdle;
       if (state.stopped) value |= CapStatusStopped;
-      const bool stop_settling = state.stopped && cycle_ < state.stop_cycle + PointerSlack;
-      const bool clear_settling = state.stop_cleared && cycle_ < state.clear_cycle + PointerSlack;
-      if (stop_settling || clear_settling) result->care &= ~CapStatusStopped;
-      bool pending = state.overflow_unsure || state.drops_unsure;
-      for (const auto& queue : state.streams) {
-        for (const CaptureRecord& record : queue) pending |= !record.optional;
-      }
-      if (pending) result->care &= ~CapStatusOverflow;
       return value;
     }
     case RegCapBaseLo:
@@ -556,37 +491,13 @@ uint32_t Model::capture_read(uint32_t address, RegResult* result) {
     case RegCapSize:
       return state.size_log2;
     case RegCapWptr:
-      if (state.draining) {
-        result->care = 0;
-        return 0;
-      }
-      for (const auto& [cycle, wptr] : state.wptr_history) {
-        if (cycle + PointerSlack >= cycle_ && wptr != state.wptr) result->choices.push_back(wptr);
-      }
       return state.wptr;
     case RegCapRptr:
       return state.rptr;
     case RegCapThreshold:
       return state.threshold;
-    case RegCapDrops: {
-      if (state.drops_unsure) {
-        result->care = 0;
-        return state.drops;
-      }
-      size_t pending = 0;
-      for (const auto& queue : state.streams) {
-        for (const CaptureRecord& record : queue) pending += record.optional ? 0 : 1;
-      }
-      if (pending > DropChoices) {
-        result->care = 0;
-      } else {
-        for (size_t extra = 1; extra <= pending; ++extra) {
-          result->choices.push_back(static_cast<uint32_t>(
-              std::min<uint64_t>(uint64_t{state.drops} + extra, 0xffffffffu)));
-        }
-      }
+    case RegCapDrops:
       return state.drops;
-    }
     default:
       return 0;
   }

@@ -44,19 +44,19 @@ constexpr unsigned CapMaxBeats      = 16;
 constexpr unsigned CapMaxBursts     = 4;
 constexpr unsigned CapTagCount      = 16;
 constexpr uint64_t CapFifoRecords   = 32;
+constexpr uint64_t CapStageRecords  = 8;
 
 // =============================================================================
 // State
 // =============================================================================
 
-// One record as the model expects it. Bits clear in care are not compared,
-// and an optional record may be missing from the ring without a drop.
+// One record as the model expects it. Bits clear in care are not compared.
 struct CaptureRecord {
   uint64_t words[4] = {};
   uint64_t care[4] = {~uint64_t{0}, ~uint64_t{0}, ~uint64_t{0}, ~uint64_t{0}};
-  bool optional = false;
+  unsigned stream = 0;  // raw 0, raw 1, result 0, result 1
   uint64_t tag = 0;
-  uint64_t made = 0;  // model cycle in which the record was produced
+  uint64_t made = 0;  // cycle in which the record completes
 };
 
 struct CaptureBurst {
@@ -71,22 +71,29 @@ struct CaptureBurst {
 struct CaptureSlot {
   uint64_t words[4] = {};
   bool written[2] = {};
-  uint64_t sent = 0;  // cycle of the last beat
 };
 
-// Ring pointers of one cycle, to judge a drop found later
-struct CaptureRing {
+// Admitted record on its way through the staging queue and the FIFO
+struct CaptureHeld {
+  uint64_t admitted;
+  uint64_t header;  // cycle in which the staging queue writes its header
+};
+
+// Engine state of one cycle, for settings judged in C + 1
+struct CaptureView {
   uint64_t cycle;
-  uint32_t wptr;
-  uint32_t rptr;
+  bool idle;
+  bool draining;
+  bool enabled;  // any CTRL enable before this cycle's write
 };
 
 struct CaptureTotals {
   uint64_t produced = 0;
   uint64_t checked = 0;
-  uint64_t optional = 0;  // checked records the model did not require
+  uint64_t optional = 0;
   uint64_t dropped = 0;
-  uint64_t skipped = 0;  // dropped ahead of a later record of its stream
+  uint64_t skipped = 0;
+  uint64_t discarded = 0;  // admitted records a drain threw away
   uint64_t bursts = 0;
   uint64_t beats = 0;
   uint64_t empty_beats = 0;
@@ -101,39 +108,36 @@ struct CaptureState {
   uint32_t rptr = 0;
   uint32_t threshold = 0;
   uint32_t drops = 0;
-  bool drops_unsure = false;
   bool overflow_seen = false;
-  bool overflow_unsure = false;
   bool overflow_armed = true;
   bool ever_enabled = false;
 
   // engine
   bool stopped = false;
   uint64_t stop_cycle = 0;
-  bool stop_cleared = false;
-  uint64_t clear_cycle = 0;
-  bool draining = false;
-  uint64_t held_records = 0;  // produced while stopped or draining
-  uint64_t reset_cycle = 0;
+  bool draining = false;      // capture reset drain, from C + 3
+  bool error_draining = false;  // error drain, from e + 1
+  uint64_t drain_end = ~uint64_t{0};
   bool order_known = true;  // bursts follow each other through the ring
   uint64_t next_offset = 0;
-  uint32_t okay_records = 0;
+  uint64_t admit_offset = 0;  // ring slot of the next admitted record
   uint32_t wptr = 0;
-  std::deque<std::pair<uint64_t, uint32_t>> wptr_history;
-  uint64_t last_activity = 0;
-  uint64_t busy_from = 0;
-  bool port_busy = false;
+  std::deque<std::pair<uint64_t, uint32_t>> rptr_writes;  // cycle applied, value
+  uint32_t rptr_admit = 0;
+  uint64_t last_header = 0;
+  bool header_written = false;
+  bool w_offer_odd = false;
+  std::deque<CaptureView> views;
 
   // records
-  std::array<std::deque<CaptureRecord>, 4> streams;
   std::vector<CaptureRecord> due;
+  std::deque<CaptureRecord> expected;  // admitted, in ring order
+  std::deque<CaptureHeld> held;
   std::array<CaptureRecord, 2> raw;
   std::array<unsigned, 2> raw_count = {};
+  std::array<uint64_t, 2> raw_first = {};  // ADC cycle of the open record's first sample
   std::map<int, CaptureBurst> bursts;
   std::map<uint64_t, CaptureSlot> slots;
-  std::deque<std::pair<uint64_t, uint64_t>> sent;  // production and last beat of written records
-  std::deque<CaptureRing> rings;
-  std::vector<uint64_t> drop_cycles;
   int next_handle = 1;
   CaptureTotals totals;
 };
