@@ -101,6 +101,13 @@ class RandomTest {
   bool capture_ = false;
   unsigned consume_percent_ = 0;
   LiteHandle wptr_read_;
+  bool double_cut_ = false;
+  uint64_t double_cuts_ = 0;
+  uint64_t capture_resets_ = 0;
+  uint64_t drops_clears_ = 0;
+  uint64_t ctrl_writes_ = 0;
+  uint64_t planted_errors_ = 0;
+  uint64_t stop_clears_ = 0;
 };
 
 uint64_t RandomTest::word(const std::string& mnemonic, const AsmFields& fields) {
@@ -436,6 +443,14 @@ void RandomTest::disturb() {
       bench_.model.rdo_in_flight(stop_channel_)) {
     bench_.lite.write(RegChannelBase + RegChannelSpan * static_cast<uint32_t>(stop_channel_) + RegChCmd,
                       1);
+
+    // The readout reset of the reader's input queued behind the stop lands
+    // five cycles later, on the same RDO.
+    if (double_cut_) {
+      const int input = reader_[0] == stop_channel_ ? 0 : 1;
+      bench_.lite.write(RegReadoutBase + RegReadoutSpan * static_cast<uint32_t>(input) + RegRoCmd, 1);
+      ++double_cuts_;
+    }
     stop_channel_ = -1;
     ++stops_;
   }
@@ -508,6 +523,9 @@ void RandomTest::capture_setup() {
          slave.w_ready, slave.b_valid, consume_percent_);
 }
 
+// Besides freeing the ring, the host reads the engine's registers while it
+// runs and now and then resets it, clears DROPS, adds streams to CTRL or
+// has the slave answer a burst with an error, whose stop it clears later.
 void RandomTest::capture_traffic() {
   if (wptr_read_) {
     if (!wptr_read_->done) return;
@@ -515,8 +533,41 @@ void RandomTest::capture_traffic() {
     wptr_read_.reset();
     return;
   }
-  if (bench_.lite.idle() && chance(consume_percent_)) {
+  if (!bench_.lite.idle()) return;
+  if (chance(consume_percent_)) {
     wptr_read_ = bench_.lite.read(RegCapBase + RegCapWptr);
+    return;
+  }
+
+  const bool settled = !bench_.model.capture_stopped() && !bench_.model.capture_draining();
+  const uint64_t roll = pick(4000);
+  if (bench_.model.capture_stopped() && roll < 10) {
+    bench_.lite.write(RegCapBase + RegCapCmd, 2);
+    ++stop_clears_;
+  } else if (roll < 30) {
+    static const uint32_t offsets[] = {RegCapStatus, RegCapWptr, RegCapDrops};
+    bench_.lite.read(RegCapBase + offsets[pick(3)]);
+  } else if (roll < 32 && settled) {
+    // RPTR follows the reset to zero, so the ring reads empty again.
+    bench_.lite.write(RegCapBase + RegCapCmd, 1);
+    bench_.lite.write(RegCapBase + RegCapRptr, 0);
+    ++capture_resets_;
+  } else if (roll < 34) {
+    bench_.lite.write(RegCapBase + RegCapDrops, 0);
+    ++drops_clears_;
+  } else if (roll < 36) {
+    // Raw streams are only added, because the text leaves open what a
+    // stream turned off in mid-window does with its partial record.
+    const unsigned ctrl = bench_.model.capture_ctrl();
+    const unsigned value = (ctrl & 3) | static_cast<unsigned>(pick(4)) | (chance(50) ? 4u : 0u);
+    if (value != 0) {
+      bench_.lite.write(RegCapBase + RegCapCtrl, value);
+      ++ctrl_writes_;
+    }
+  } else if (roll < 37 && settled && planted_errors_ < 2) {
+    bench_.capture.errors[bench_.capture.bursts_accepted() + 1 + pick(8)] =
+        chance(50) ? RespSlverr : RespDecerr;
+    ++planted_errors_;
   }
 }
 
@@ -591,6 +642,7 @@ void RandomTest::start_run() {
     reset_input_ = chance(50) ? static_cast<int>(pick(NumInputs)) : -1;
     reset_from_ = bench_.cycle() + 200 + pick(1500);
     halt_planned_ = chance(30);
+    double_cut_ = capture_ && chance(30);
   }
 
   // Programs go to the active bank, and a swap program to the shadow bank of
@@ -707,6 +759,16 @@ int RandomTest::run() {
            static_cast<unsigned long long>(stops_), static_cast<unsigned long long>(resets_),
            static_cast<unsigned long long>(halts_));
     printf("statistics: %llu joint counts read\n", static_cast<unsigned long long>(joint_counts_));
+  }
+  if (capture_) {
+    printf("capture traffic: %llu stops with a readout reset, %llu resets, %llu DROPS clears, %llu "
+           "CTRL writes, %llu error responses, %llu stop clears\n",
+           static_cast<unsigned long long>(double_cuts_),
+           static_cast<unsigned long long>(capture_resets_),
+           static_cast<unsigned long long>(drops_clears_),
+           static_cast<unsigned long long>(ctrl_writes_),
+           static_cast<unsigned long long>(planted_errors_),
+           static_cast<unsigned long long>(stop_clears_));
   }
   if (conditioning_) printf("coefficient timing: %s\n", bench_.model.chain_timing().c_str());
   return bench_.failed() ? 1 : 0;

@@ -141,6 +141,8 @@ class Model {
   void capture_port(bool busy, bool new_address, bool w_offer);
   const CaptureTotals& capture_totals() const { return capture_.totals; }
   unsigned capture_ctrl() const { return capture_.ctrl; }
+  bool capture_stopped() const { return capture_.stopped; }
+  bool capture_draining() const { return capture_.draining || capture_.error_draining; }
   uint64_t capture_ring_base() const { return capture_.base; }
   uint64_t capture_ring_bytes() const { return uint64_t{1} << capture_.size_log2; }
 

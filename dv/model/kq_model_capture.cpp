@@ -140,7 +140,7 @@ void Model::capture_admit() {
       continue;
     }
     const bool accepting = !state.draining && !state.stopped && !state.error_draining &&
-                           state.drain_end + 1 != cycle_;
+                           state.drain_end != cycle_ && state.drain_end + 1 != cycle_;
     size_t staged = 0;
     for (const CaptureHeld& held : state.held) {
       if (held.admitted == cycle_ || (held.admitted < cycle_ && held.header >= cycle_)) ++staged;
