@@ -84,6 +84,27 @@ const CaptureView& Model::capture_view(uint64_t cycle) {
 // capture enabled while a window is open starts with the sample of C + 1.
 void Model::capture_begin() {
   CaptureState& state = capture_;
+
+  // A DROPS write or an enable from none, accepted in C, clears the
+  // overflow bit in C + 2, ahead of the drops that show in that cycle.
+  for (const PendingWrite& write : pending_writes_) {
+    if (write.effect_cycle == cycle_ + 1 && write.address == RegCapBase + RegCapDrops &&
+        write.strobe == 0xf && !capture_view(cycle_ - 1).draining) {
+      state.drops = 0;
+      state.overflow_seen = false;
+      state.overflow_armed = true;
+    }
+  }
+  if (state.overflow_clear == cycle_) {
+    state.overflow_seen = false;
+    state.overflow_armed = true;
+  }
+  while (!state.drops_shown.empty() && state.drops_shown.front() <= cycle_) {
+    if (state.drops != 0xffffffffu) ++state.drops;
+    state.overflow_seen = true;
+    state.drops_shown.pop_front();
+  }
+
   state.views.push_back(
       {cycle_, capture_idle_now(), state.draining || state.error_draining, state.ctrl != 0});
   while (state.views.size() > ViewHistory) state.views.pop_front();
@@ -95,7 +116,7 @@ void Model::capture_begin() {
     }
     const CaptureView& view = state.views.back();
     if (view.draining || (state.ctrl != 0 && !view.idle)) continue;
-    if (state.ctrl == 0 && (write.data & 7) != 0) state.overflow_armed = true;
+    if (state.ctrl == 0 && (write.data & 7) != 0) state.overflow_clear = cycle_ + 1;
     state.ctrl = write.data & 7;
     state.ever_enabled |= state.ctrl != 0;
   }
@@ -149,10 +170,8 @@ void Model::capture_admit() {
     const bool slot = ((state.admit_offset + CapRecordBytes - state.rptr_admit) & (ring - 1)) != 0;
     if (!accepting || !room || !slot) {
       ++state.totals.dropped;
-      if (state.drops != 0xffffffffu) ++state.drops;
-      state.overflow_seen = true;
-      // The drop is logged in the cycle after the record completes, with
-      // the counter step.
+      state.drops_shown.push_back(cycle_ + 2);
+      // first drop, logged with time t + 1
       if (state.overflow_armed) {
         state.overflow_armed = false;
         log_event(SrcCapture, ErrCaptureOverflow, 0, time_at(cycle_ + 1), time_at(cycle_ + 1));
@@ -424,7 +443,6 @@ bool Model::capture_write(uint32_t address, uint32_t data, RegResult* result) {
       if (data & 1) {
         if (!state.bursts.empty()) cover("capture_reset_in_flight");
         state.draining = true;
-        state.stopped = false;
         state.order_known = false;
       }
       if ((data & 2) && state.stopped) {
@@ -463,9 +481,6 @@ bool Model::capture_write(uint32_t address, uint32_t data, RegResult* result) {
       state.threshold = data;
       return true;
     case RegCapDrops:
-      state.drops = 0;
-      state.overflow_seen = false;
-      state.overflow_armed = true;
       return true;
     default:
       return true;

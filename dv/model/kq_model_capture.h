@@ -108,6 +108,8 @@ struct CaptureState {
   uint32_t rptr = 0;
   uint32_t threshold = 0;
   uint32_t drops = 0;
+  std::deque<uint64_t> drops_shown;  // cycles from which each drop shows
+  uint64_t overflow_clear = ~uint64_t{0};
   bool overflow_seen = false;
   bool overflow_armed = true;
   bool ever_enabled = false;
