@@ -108,9 +108,10 @@ log records with the model, and fails on any assertion of the bound checkers.
    * - ``top_cap_reset_rptr``
      - A capture reset that leaves RPTR away from zero, the room left in the
        ring and the drop that follows.
-   * - ``top_ro_update_edge``
+   * - ``top_ro_update_edge``, ``top_ro_setting_edge``
      - Host-update mode entered in each cycle from eight cycles before an
-       RDO's start to two after it, and around the end of its window.
+       RDO's start to two after it and around the end of its window, and
+       RO_DELAY written at the edges of the window's lock.
    * - ``top_random``, ``top_random_ro``
      - Random programs on eight channels with host traffic, and with readout.
    * - ``sw_header``

@@ -449,6 +449,7 @@ class Model {
   void readout_reset(int input);
   void readout_early_ends();
   void readout_mode_locks();
+  unsigned readout_setting(Input& state, uint32_t offset, uint32_t data);
   void results_written();
   void end_window(int input, unsigned source, unsigned lane);
   void readout_sample(Input& state, Window& window, int lane, int16_t sample);
@@ -574,7 +575,7 @@ class Model {
 
   std::vector<RdoEntry> rdo_entries_;
   std::array<std::vector<BusySpan>, NumInputs> busy_spans_;
-  std::map<uint64_t, bool> mode_refusals_;  // MODE writes judged in C + 1, by effect cycle
+  std::map<uint64_t, unsigned> setting_codes_;  // readout settings judged in C + 1, by effect cycle
   // Bytes of each memory word that hold a value the model knows. Memories
   // are not reset, so every word starts unknown.
   std::vector<uint8_t> known_;

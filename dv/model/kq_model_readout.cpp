@@ -47,7 +47,7 @@ void Model::readout_reset_state() {
   }
   rdo_entries_.clear();
   for (auto& spans : busy_spans_) spans.clear();
-  mode_refusals_.clear();
+  setting_codes_.clear();
 }
 
 void Model::adc_input(int input, int16_t lane0, int16_t lane1, bool oor) {
@@ -349,33 +349,82 @@ void Model::readout_end() {
 // Registers
 // =============================================================================
 
-// A MODE write is judged in C + 1, after that cycle's arbitration, so the
-// arbitration of C + 2 is the first to see it. The register is locked from
-// S - 2 to S of every accepted RDO, cancelled ones included, and while the
-// window is scheduled or open.
+// The settings of an input are judged in C + 1, after that cycle's
+// arbitration, so an RDO that starts in C + 2 is the first to see MODE and
+// RO_DELAY. They are locked while the window is scheduled or open, and MODE
+// also from S - 2 of every accepted RDO, cancelled ones included.
 void Model::readout_mode_locks() {
   for (const PendingWrite& write : pending_writes_) {
+    const uint32_t offset = write.address & 0xff;
     if (write.effect_cycle != cycle_ + LReg - 1 || write.strobe != 0xf ||
-        write.address < RegReadoutBase || write.address >= RegReadoutBase + NumInputs * RegReadoutSpan ||
-        (write.address & 0xff) != RegRoMode) {
+        write.address < RegReadoutBase ||
+        write.address >= RegReadoutBase + NumInputs * RegReadoutSpan || offset == RegRoStatus ||
+        offset == RegRoCmd || !readout_mapped(write.address)) {
       continue;
     }
     const int input = static_cast<int>((write.address - RegReadoutBase) / RegReadoutSpan);
     Input& state = inputs_[input];
     bool committed = false;
+    bool starting = false;
     for (const RdoEntry& entry : rdo_entries_) {
       if (static_cast<int>(entry.input) == input && entry.arbitrated && entry.owner &&
           entry.code == ErrNone) {
         committed = true;
+        starting |= entry.start == cycle_;
       }
     }
-    if (committed && !state.window.active) cover("ro_mode_locked_before_start");
-    const bool locked = committed || state.window.active;
-    mode_refusals_[write.effect_cycle] = locked;
-    if (locked) continue;
-    state.mode = write.data & 1;
-    state.update = (write.data >> 1) & 1;
+    if (offset == RegRoMode && committed && !starting && !state.window.active) {
+      cover("ro_mode_locked_before_start");
+    }
+    // MODE and RO_DELAY change here, the other settings in C + 3.
+    unsigned code = ErrNone;
+    if (state.window.active || starting || (offset == RegRoMode && committed)) {
+      code = ErrRegLocked;
+    } else if (offset == RegRoMode || offset == RegRoDelay) {
+      code = readout_setting(state, offset, write.data);
+    }
+    setting_codes_[write.effect_cycle] = code;
   }
+}
+
+// Returns ErrRegValue for a value out of range, which changes nothing.
+unsigned Model::readout_setting(Input& state, uint32_t offset, uint32_t data) {
+  switch (offset) {
+    case RegRoMode:
+      state.mode = data & 1;
+      state.update = (data >> 1) & 1;
+      return ErrNone;
+    case RegRoDelay:
+      if ((data & 0xffff) < static_cast<uint32_t>(MinRoDelay)) return ErrRegValue;
+      state.ro_delay = data & 0xffff;
+      return ErrNone;
+    case RegRoNcoFreq:
+      state.nco_freq = data;
+      return ErrNone;
+    default:
+      break;
+  }
+  DiscSet& set = state.sets[(offset - RegRoSetBase) / RegRoSetSpan];
+  switch ((offset - RegRoSetBase) % RegRoSetSpan) {
+    case RegRoRotation:
+      set.rotation = data;
+      break;
+    case RegRoThreshold:
+      set.threshold = data;
+      break;
+    case RegRoShift:
+      if ((data & 0x1f) > MaxInputShift) return ErrRegValue;
+      set.shift = data & ShiftMask;
+      break;
+    case RegRoWeight:
+      set.weight = data & (WeightDepth - 1);
+      break;
+    default:
+      if ((data & 0xf) > MaxFilterLength) return ErrRegValue;
+      set.charge = data & ChargeMask;
+      break;
+  }
+  return ErrNone;
 }
 
 bool Model::readout_mapped(uint32_t address) const {
@@ -415,59 +464,24 @@ bool Model::readout_write(uint32_t address, uint32_t data, RegResult* result) {
   }
 
   const int input = static_cast<int>((address - RegReadoutBase) / RegReadoutSpan);
-  Input& state = inputs_[input];
   if (offset == RegRoStatus) return true;
   if (offset == RegRoCmd) {
     if (data & 1) readout_reset(input);
     return true;
   }
 
-  // MODE was judged and applied when it reached its register.
-  if (offset == RegRoMode) {
-    const auto judged = mode_refusals_.find(cycle_);
-    if (judged == mode_refusals_.end()) {
-      errors_.push_back("MODE write at " + std::to_string(address) + " was never judged");
-      return false;
-    }
-    const bool refused = judged->second;
-    mode_refusals_.erase(judged);
-    return refused ? refuse(ErrRegLocked) : true;
+  // settings, judged and applied when they reached their registers
+  const auto judged = setting_codes_.find(cycle_);
+  if (judged == setting_codes_.end()) {
+    errors_.push_back("readout setting write at " + std::to_string(address) + " was never judged");
+    return false;
   }
-
-  // settings, locked while a window is scheduled or open
-  if (state.window.active) return refuse(ErrRegLocked);
-  switch (offset) {
-    case RegRoDelay:
-      if ((data & 0xffff) < static_cast<uint32_t>(MinRoDelay)) return refuse(ErrRegValue);
-      state.ro_delay = data & 0xffff;
-      return true;
-    case RegRoNcoFreq:
-      state.nco_freq = data;
-      return true;
-    default:
-      break;
+  unsigned code = judged->second;
+  setting_codes_.erase(judged);
+  if (code == ErrNone && offset != RegRoMode && offset != RegRoDelay) {
+    code = readout_setting(inputs_[input], offset, data);
   }
-  DiscSet& set = state.sets[(offset - RegRoSetBase) / RegRoSetSpan];
-  switch ((offset - RegRoSetBase) % RegRoSetSpan) {
-    case RegRoRotation:
-      set.rotation = data;
-      break;
-    case RegRoThreshold:
-      set.threshold = data;
-      break;
-    case RegRoShift:
-      if ((data & 0x1f) > MaxInputShift) return refuse(ErrRegValue);
-      set.shift = data & ShiftMask;
-      break;
-    case RegRoWeight:
-      set.weight = data & (WeightDepth - 1);
-      break;
-    default:
-      if ((data & 0xf) > MaxFilterLength) return refuse(ErrRegValue);
-      set.charge = data & ChargeMask;
-      break;
-  }
-  return true;
+  return code == ErrNone ? true : refuse(code);
 }
 
 void Model::readout_views(uint32_t views[4], uint32_t status[NumInputs]) const {
