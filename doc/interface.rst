@@ -461,7 +461,9 @@ Offset   Name          Access  Reset   Description
 0x10     BASE_HI       RW      0       7:0 ring base bits 39:32
 0x14     SIZE          RW      12      5:0 log2 of the ring size in bytes, 12 to 32
 0x18     WPTR          RO      0       byte offset of the next record
-0x1c     RPTR          RW      0       byte offset of the oldest unread record
+0x1c     RPTR          RW      0       byte offset of the oldest unread record, zero
+                                       with WPTR from cycle *D* + 1 of a capture reset
+                                       whose drain ends in cycle *D*
 0x20     THRESHOLD     RW      0       bytes held that raise the capture threshold cause
 0x24     DROPS         WC      0       records dropped, saturating
 =======  ============  ======  ======  ======================================================

@@ -1194,6 +1194,9 @@ dropped. The readout never waits for capture.
 * A free slot stays in the ring after the record, with every record admitted
   before it counted as written and with RPTR as it stood in cycle *t* - 2.
   An RPTR write accepted in cycle *C* therefore counts from cycle *C* + 4.
+  The clear of RPTR by a capture reset whose drain ends in cycle *D* (section
+  9.4.4) already counts in cycle *D* + 2, the first cycle in which records are
+  admitted again, so those records see an empty ring.
 
 9.4.3 Bursts, WPTR and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1234,16 +1237,15 @@ from cycle *e* + 1 of an error response accepted in cycle *e*, to the cycle in
 which its last address, beat and response handshakes are complete. That is
 the first cycle of the drain when nothing is outstanding, and a second
 capture reset accepted two cycles before that cycle extends the drain by one
-cycle. A response accepted during
-the drain never moves WPTR. The drain ends by discarding every
-record still staged or in the FIFO, without counting it as a drop. The capture
-reset then sets WPTR to zero and leaves RPTR alone, so the ring counts the
-bytes from RPTR up to the ring end as unread until the host moves RPTR. A host
-that wants an empty ring writes RPTR to zero once the drain has ended. After
-an error stop WPTR keeps its value, and once the stop is cleared the engine
-writes the next record at WPTR. While the drain
-is in progress a write to a capture register other than CMD completes with
-SLVERR (``SOFT_RESET``).
+cycle. A response accepted during the drain never moves WPTR. The drain ends
+by discarding every record still staged or in the FIFO, without counting it as
+a drop. A capture reset whose drain ends in cycle *D* then empties the ring.
+WPTR and RPTR are both zero from cycle *D* + 1, so a read of either accepted
+in cycle *D* returns zero, and the next record admitted is written at offset 0
+of the ring. After an error stop WPTR and RPTR keep their values, and once the
+stop is cleared the engine writes the next record at WPTR. While the drain is
+in progress a write to a capture register other than CMD completes with SLVERR
+(``SOFT_RESET``).
 
 10 Errors
 =========

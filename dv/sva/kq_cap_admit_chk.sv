@@ -47,9 +47,9 @@ module kq_cap_admit_chk
   assert property (held <= mask + 1 - OffsetWidth'(RecordBytes))
   else $error("kq_cap_admit_chk: ring allocation over unread data");
 
-  // The room is stale in the cycle after a drain ends, when a capture reset
-  // has moved the allocation under an unchanged RPTR, and records are
-  // refused in that cycle, so it is judged only while records are taken.
+  // The room is stale in the cycle after a drain ends, because the flush
+  // moved the allocation, and records are refused in that cycle, so it is
+  // judged only while records are taken.
   a_ring_room_honest :
   assert property (accepting |-> held + (OffsetWidth'(ring_room) << RecordShift) <=
                    mask + 1 - OffsetWidth'(RecordBytes))

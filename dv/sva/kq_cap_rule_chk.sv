@@ -27,7 +27,6 @@ module kq_cap_rule_chk
     input logic                      draining,
     input logic                      stopped,
     input logic                      flush,
-    input logic [   OffsetWidth-1:0] flush_offset,
     input logic [   OffsetWidth-1:0] mask,
     input logic [   OffsetWidth-1:0] rptr,
     input logic [   OffsetWidth-1:0] wptr,
@@ -72,6 +71,7 @@ module kq_cap_rule_chk
   logic   [OffsetWidth-1:0] alloc_q;
   logic   [OffsetWidth-1:0] rptr_q;
   logic   [OffsetWidth-1:0] rptr_2q;
+  logic                     reset_pending_q;
   logic                     settled_q;
   logic                     settled_2q;
 
@@ -82,7 +82,10 @@ module kq_cap_rule_chk
   count_t                   completed;
   count_t                   admitted;
   logic                     header;
+  logic                     reset_flush;
 
+  // A flush ends a capture reset if one was seen since the last flush.
+  assign reset_flush   = flush && reset_pending_q;
   assign beats_offered = beats_offered_q + count_t'(w_offer);
   assign held          = admitted_total_q - (beats_offered >> 1);
   assign ring_free     = count_t'((mask >> RecordShift) - (((alloc_q - rptr_2q) & mask) >> RecordShift));
@@ -100,9 +103,21 @@ module kq_cap_rule_chk
   always_ff @(posedge clk) begin
     settled_q  <= rst_n;
     settled_2q <= settled_q && rst_n;
-    rptr_q     <= rptr;
-    rptr_2q    <= rptr_q;
     w_held_q   <= m_axi_wvalid && !m_axi_wready;
+    if (reset_flush) begin
+      rptr_q  <= '0;
+      rptr_2q <= '0;
+    end else begin
+      rptr_q  <= rptr;
+      rptr_2q <= rptr_q;
+    end
+    if (!rst_n) begin
+      reset_pending_q <= 1'b0;
+    end else if (capture_reset) begin
+      reset_pending_q <= 1'b1;
+    end else if (flush) begin
+      reset_pending_q <= 1'b0;
+    end
     if (!rst_n) begin
       admitted_total_q <= '0;
       beats_offered_q  <= '0;
@@ -114,7 +129,7 @@ module kq_cap_rule_chk
       beats_offered_q  <= '0;
       staged_q         <= '0;
       header_q         <= 1'b0;
-      alloc_q          <= flush_offset;
+      alloc_q          <= reset_flush ? '0 : wptr;
     end else begin
       admitted_total_q <= admitted_total_q + admitted;
       beats_offered_q  <= beats_offered;
@@ -129,7 +144,8 @@ module kq_cap_rule_chk
 
   default disable iff (!rst_n);
 
-  // The ring rule needs RPTR of two cycles before.
+  // The ring rule takes RPTR of two cycles before, except that a capture
+  // reset counts its clear of RPTR from the cycle its drain ends.
   a_admission :
   assert property (settled_2q |=> drop_count == DropCountWidth'($past(completed - admitted)))
   else $error("kq_cap_rule_chk: %0d records dropped, the rule drops %0d", drop_count,
@@ -175,6 +191,18 @@ module kq_cap_rule_chk
   else $error("kq_cap_rule_chk: WPTR moved without a response");
 
   // ===========================================================================
+  // Pointers after a drain
+  // ===========================================================================
+
+  a_reset_empties_ring :
+  assert property (reset_flush |=> wptr == '0 && rptr == '0)
+  else $error("kq_cap_rule_chk: WPTR %h RPTR %h after a capture reset", wptr, rptr);
+
+  a_stop_keeps_pointers :
+  assert property (flush && !reset_pending_q && $stable(mask) |=> $stable(wptr) && $stable(rptr))
+  else $error("kq_cap_rule_chk: pointers moved at the end of an error drain");
+
+  // ===========================================================================
   // Idle status
   // ===========================================================================
 
@@ -216,7 +244,6 @@ bind kq_capture kq_cap_rule_chk u_kq_cap_rule_chk (
     .draining     (draining),
     .stopped      (stopped),
     .flush        (flush),
-    .flush_offset (flush_offset),
     .mask         (mask),
     .rptr         (rptr),
     .wptr         (wptr),

@@ -23,6 +23,7 @@ module kq_cap_admit
     input logic [FifoPtrWidth-1:0] read_ptr,
     input logic                    flush,
     input logic [ OffsetWidth-1:0] flush_offset,
+    input logic                    ring_clear,
 
     // FIFO write port and committed records
     output logic                     write_en,
@@ -124,7 +125,9 @@ module kq_cap_admit
   assign admitted = count_t'($countones(admit));
 
   // The ring keeps one record slot free, so a full ring never shows WPTR equal
-  // to RPTR.
+  // to RPTR. RPTR reads zero only from the cycle after a capture reset's
+  // flush, so the flush counts the ring as empty itself and the first cycle
+  // of admission sees the cleared RPTR.
   logic [OffsetWidth-1:0] alloc_base;
   logic [  OffsetWidth:0] ring_free;
 
@@ -142,7 +145,7 @@ module kq_cap_admit
       drop_count  <= '0;
     end else begin
       alloc_q     <= (alloc_base + (OffsetWidth'(admitted) << RecordShift)) & mask;
-      held_q      <= (alloc_base - rptr) & mask;
+      held_q      <= ring_clear ? '0 : (alloc_base - rptr) & mask;
       admitted_q  <= admitted;
       admitted_2q <= admitted_q;
       if (ring_free[OffsetWidth]) begin

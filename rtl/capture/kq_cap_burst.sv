@@ -37,6 +37,7 @@ module kq_cap_burst
 
     // engine state
     output logic [OffsetWidth-1:0] wptr,
+    output logic                   ring_clear,
     output logic                   accepting,
     output logic                   flush,
     output logic [OffsetWidth-1:0] flush_offset,
@@ -123,6 +124,7 @@ module kq_cap_burst
   // refused for one more cycle after a flush.
   assign accepting     = !drain_q && !stop_q && !flush_q;
   assign flush         = finish;
+  assign ring_clear    = final_reset;
   assign flush_offset  = reset_q ? '0 : wptr;
   assign draining      = drain_q;
   assign stopped       = stop_q;

@@ -16,6 +16,7 @@ module kq_cap_regs
     input logic                      draining,
     input logic                      stopped,
     input logic [   OffsetWidth-1:0] wptr,
+    input logic                      ring_clear,
     input logic [DropCountWidth-1:0] drop_count,
 
     // settings
@@ -115,6 +116,9 @@ module kq_cap_regs
       (regs.wdata[EnableWidth-1:0] != '0);
   assign drops_clear = write_ok && (word == WordDrops);
 
+  // A capture reset empties the ring at the end of its drain, in the cycle
+  // WPTR is cleared. Writes are refused while the drain runs, so no RPTR
+  // write can meet the clear.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       enable    <= '0;
@@ -124,6 +128,9 @@ module kq_cap_regs
       rptr      <= '0;
       threshold <= '0;
     end else begin
+      if (ring_clear) begin
+        rptr <= '0;
+      end
       if (write_ok) begin
         case (word)
           WordCtrl:      enable <= regs.wdata[EnableWidth-1:0];

@@ -68,6 +68,7 @@ module kq_capture
   logic [   OffsetWidth-1:0] rptr;
   logic [  RegDataWidth-1:0] threshold;
   logic [   OffsetWidth-1:0] wptr;
+  logic                      ring_clear;
   logic                      idle;
   logic                      draining;
   logic                      stopped;
@@ -84,6 +85,7 @@ module kq_capture
       .draining     (draining),
       .stopped      (stopped),
       .wptr         (wptr),
+      .ring_clear   (ring_clear),
       .drop_count   (drop_count),
       .enable       (enable),
       .base         (base),
@@ -180,6 +182,7 @@ module kq_capture
       .read_ptr    (read_ptr),
       .flush       (flush),
       .flush_offset(flush_offset),
+      .ring_clear  (ring_clear),
       .write_en    (write_en),
       .write_addr  (write_addr),
       .write_data  (write_data),
@@ -244,6 +247,7 @@ module kq_capture
       .m_axi_bvalid (m_axi_bvalid),
       .m_axi_bready (m_axi_bready),
       .wptr         (wptr),
+      .ring_clear   (ring_clear),
       .accepting    (accepting),
       .flush        (flush),
       .flush_offset (flush_offset),

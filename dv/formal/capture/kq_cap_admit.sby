@@ -2,7 +2,8 @@
 # stays free), the FIFO and the staging queue never overflow, and every
 # completed record is admitted or counted as dropped.
 # Unbounded proof by k-induction (smtbmc yices, induction depth 6), ring sizes
-# 4 KB to 64 KB, four record sources, host read pointer over committed records.
+# 4 KB to 64 KB, four record sources, host read pointer over committed records,
+# flushes of an error stop and of a capture reset.
 
 [options]
 mode prove

@@ -16,6 +16,7 @@ module kq_cap_admit_formal
     input logic    [   OffsetWidth-1:0]              rptr_step,
     input logic    [              1:0]               read_step,
     input logic                                      flush,
+    input logic                                      ring_clear,
     input logic    [   OffsetWidth-1:0]              wptr_step
 );
 
@@ -48,6 +49,7 @@ module kq_cap_admit_formal
       .read_ptr    (read_ptr),
       .flush       (flush),
       .flush_offset(flush_offset),
+      .ring_clear  (ring_clear),
       .write_en    (write_en),
       .write_addr  (write_addr),
       .write_data  (write_data),
@@ -62,7 +64,8 @@ module kq_cap_admit_formal
 
   // Reference offsets: alloc advances by the admitted records, the committed
   // write pointer follows it, and the host read pointer follows that. A drain
-  // flush returns the allocation to the committed pointer.
+  // flush returns the allocation to the committed pointer, and the flush of a
+  // capture reset clears all three.
   logic [OffsetWidth-1:0] alloc;
   logic [OffsetWidth-1:0] wptr;
   logic [OffsetWidth-1:0] held;
@@ -73,7 +76,7 @@ module kq_cap_admit_formal
   assign held = (alloc - rptr) & mask;
   assign unread = (wptr - rptr) & mask;
   assign uncommitted = (alloc - wptr) & mask;
-  assign flush_offset = wptr;
+  assign flush_offset = ring_clear ? '0 : wptr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -84,8 +87,8 @@ module kq_cap_admit_formal
     end else begin
       alloc    <= ((flush ? flush_offset : alloc) +
                    (OffsetWidth'(u_admit.admitted) << RecordShift)) & mask;
-      wptr     <= flush ? wptr : (wptr + (wptr_step << RecordShift)) & mask;
-      rptr     <= (rptr + (rptr_step << RecordShift)) & mask;
+      wptr     <= flush ? flush_offset : (wptr + (wptr_step << RecordShift)) & mask;
+      rptr     <= ring_clear ? '0 : (rptr + (rptr_step << RecordShift)) & mask;
       read_ptr <= flush ? '0 : read_ptr + FifoPtrWidth'(read_step);
     end
   end
@@ -122,6 +125,7 @@ module kq_cap_admit_formal
 
       // the flush ends a drain, which holds the FIFO write port
       assume (!flush || (draining && $past(draining)));
+      assume (!ring_clear || flush);
     end
   end
 
@@ -146,7 +150,8 @@ module kq_cap_admit_formal
               FifoPtrWidth'(2 * u_admit.stage_used));
       assert (u_admit.write_ptr - commit_ptr == (u_admit.second_q ? FifoPtrWidth'(2) : '0));
       assert (FifoPtrWidth'(commit_ptr - read_ptr) <= FifoPtrWidth'(FifoDepth));
-      assert (u_admit.held_q == ($past(flush) ? ($past(wptr) - $past(rptr)) & mask :
+      assert (u_admit.held_q == ($past(ring_clear) ? '0 :
+                                 $past(flush) ? ($past(wptr) - $past(rptr)) & mask :
                                  $past(held)));
       assert (unread <= held);
       assert (held + (OffsetWidth'(u_admit.ring_room) << RecordShift) <=
