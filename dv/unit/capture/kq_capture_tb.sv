@@ -189,6 +189,7 @@ module kq_capture_tb;
   bit                               reg_pending = 1'b0;
   logic                             reg_ack_due;
   int                               reset_cycles = 0;
+  longint                           response_cycles     [         $];
 
   // ===========================================================================
   // Testbench methods
@@ -497,19 +498,20 @@ module kq_capture_tb;
       u_memory.clear_counts();
     endtask
 
-    // A capture reset brings WPTR back to zero and must come before the CTRL
-    // write, which is locked while the engine is busy. The base is cleared
-    // first because SIZE is checked against it.
+    // A capture reset empties the ring and must come before the CTRL write,
+    // which is locked while the engine is busy. The base is cleared first
+    // because SIZE is checked against it.
     static task automatic configure(logic [CapAddrWidth-1:0] base, int size_log2, logic [2:0] ctrl);
       set_backpressure(100, 100, 100, 0);
       capture_reset();
+      expect_reg(CapWptr, 32'h0, "WPTR after a capture reset");
+      expect_reg(CapRptr, 32'h0, "RPTR after a capture reset");
       write_reg(CapCtrl, '0);
       write_reg(CapBaseLo, '0);
       write_reg(CapBaseHi, '0);
       write_reg(CapSize, 32'(size_log2));
       write_reg(CapBaseLo, base[31:0]);
       write_reg(CapBaseHi, 32'(base[CapAddrWidth-1:32]));
-      write_reg(CapRptr, '0);
       write_reg(CapCtrl, 32'(ctrl));
       shadow_ctrl = ctrl;
       shadow_base = base;
@@ -1271,6 +1273,94 @@ module kq_capture_tb;
       finish_phase("after backlog", 1'b0, 0, StatusIdle, 0, 0);
     endtask
 
+    // The host has read the first of six records, so RPTR and WPTR are both
+    // off zero when a capture reset comes with one response held. Results
+    // then complete in every cycle while the response is let go. Those up to
+    // cycle D + 1 of the drain end are dropped, and the rest fill the emptied
+    // ring from offset 0. A reset that kept RPTR would leave the ring full.
+    static task automatic test_reset_clears_ring();
+      localparam int FirstRecords = 6;
+      localparam int Shots = 24;
+      localparam int ReleaseCycle = 8;
+
+      longint        start;
+      longint        drain_end;
+      int            beats_before;
+      int            lost;
+      int            stream;
+      logic   [31:0] data;
+
+      configure(random_base(MinSizeLog2), MinSizeLog2, 3'(1 << CtrlResultBit));
+      set_backpressure(100, 100, 100, 0);
+      start_phase();
+      start = longint'(now) + 8;
+      for (int shot = 0; shot < FirstRecords; shot++) begin
+        plan_shot(shot % NumInputs, start + 4 * shot);
+      end
+      finish_phase("before the reset", 1'b0, 0, StatusIdle, 0, 0);
+      write_reg(CapRptr, 32'(RecordBytes));
+      host_rptr = RecordBytes;
+      expect_reg(CapWptr, 32'(FirstRecords * RecordBytes), "WPTR before the reset");
+      expect_reg(CapRptr, 32'(RecordBytes), "RPTR before the reset");
+
+      // One record waits for its response
+      u_memory.b_allowance = 0;
+      beats_before = u_memory.beats_taken;
+      plan_shot(0, longint'(now) + 8);
+      wait_plans();
+      wait_count(u_memory.beats_taken, beats_before + RecordBeats, "beats of the held record");
+      step(8);
+      if (u_memory.response_queue.size() != 1) begin
+        fail($sformatf("reset setup: %0d responses held", u_memory.response_queue.size()));
+      end
+
+      // Capture reset, then one result per cycle across the drain end
+      for (int index = 0; index < NumStreams; index++) begin
+        expected[index].delete();
+        expected_info[index].delete();
+      end
+      start_phase();
+      u_memory.epoch++;
+      empty_beats_allowed = 1'b1;
+      write_reg(CapCmd, 32'(1 << CmdResetBit));
+      start = longint'(now) + 8;
+      for (int shot = 0; shot < Shots; shot++) begin
+        plan_shot(0, start + shot);
+      end
+      while (longint'(now) < start + ReleaseCycle) step(1);
+      response_cycles.delete();
+      u_memory.b_allowance = -1;
+      wait_plans();
+      wait_idle();
+      empty_beats_allowed = 1'b0;
+      drain_end = response_cycles.size() != 0 ? response_cycles[0] : 0;
+      expect_reg(CapRptr, 32'h0, "RPTR after the reset drain");
+
+      // Results up to D + 1 are refused
+      lost = int'(drain_end + 2 - start);
+      if (lost < 1 || lost >= Shots) begin
+        fail($sformatf("reset setup: drain ended in %0d, results from %0d", drain_end, start));
+        return;
+      end
+      stream = -1;
+      for (int index = 0; index < NumStreams; index++) begin
+        if (expected[index].size() != 0) stream = index;
+      end
+      repeat (lost) begin
+        void'(expected[stream].pop_front());
+        void'(expected_info[stream].pop_front());
+      end
+      skipped    = lost;
+      host_rptr  = 0;
+      checked_to = 0;
+      finish_phase("reset clears ring", 1'b0, lost, StatusIdle | StatusOverflow, 1, 0);
+      if (checked_to != longint'(Shots - lost) * RecordBytes) begin
+        fail($sformatf("emptied ring ends at WPTR %h", checked_to));
+      end
+      read_reg(CapRptr, data);
+      if (data != 0) fail($sformatf("RPTR %h after the records behind the reset", data));
+    endtask
+
   endclass
 
   // ===========================================================================
@@ -1386,6 +1476,7 @@ module kq_capture_tb;
       end
       if (capture_overflow) overflow_pulses++;
       if (capture_error) error_pulses++;
+      if (bvalid && bready) response_cycles.push_back(longint'(now));
       if (wvalid && wready) begin
         if (wstrb != '0 && wstrb != '1) begin
           bench::fail($sformatf("W beat with partial strobe %h", wstrb));
@@ -1486,6 +1577,7 @@ module kq_capture_tb;
         bench::test_drain(1'b1);
         bench::test_drain(1'b0);
         bench::test_reset_with_backlog();
+        bench::test_reset_clears_ring();
       end
       default: bench::fail($sformatf("unknown test %s", test_name));
     endcase
