@@ -548,9 +548,7 @@ void RandomTest::capture_traffic() {
     static const uint32_t offsets[] = {RegCapStatus, RegCapWptr, RegCapDrops};
     bench_.lite.read(RegCapBase + offsets[pick(3)]);
   } else if (roll < 32 && settled) {
-    // RPTR follows the reset to zero, so the ring reads empty again.
     bench_.lite.write(RegCapBase + RegCapCmd, 1);
-    bench_.lite.write(RegCapBase + RegCapRptr, 0);
     ++capture_resets_;
   } else if (roll < 34) {
     bench_.lite.write(RegCapBase + RegCapDrops, 0);

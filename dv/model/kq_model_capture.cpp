@@ -190,7 +190,8 @@ void Model::capture_admit() {
 }
 
 // The drain ends once nothing is outstanding and throws away what the
-// staging queue and the FIFO still hold.
+// staging queue and the FIFO still hold. A capture reset also empties the
+// ring.
 void Model::capture_drain_done() {
   CaptureState& state = capture_;
   state.drain_end = cycle_;
@@ -203,6 +204,9 @@ void Model::capture_drain_done() {
   if (state.draining) {
     state.draining = false;
     state.wptr = 0;
+    state.rptr = 0;
+    state.rptr_admit = 0;
+    state.rptr_writes.clear();
   }
   state.error_draining = false;
   state.admit_offset = state.wptr;
