@@ -106,8 +106,8 @@ log records with the model, and fails on any assertion of the bound checkers.
      - Integrated records of charge-sensing shots of every filter class, and
        the tags of 68 RDOs on both inputs with collisions and busy rejections.
    * - ``top_cap_reset_rptr``
-     - A capture reset that leaves RPTR away from zero, the room left in the
-       ring and the drop that follows.
+     - Capture resets that empty the ring, with RPTR away from zero and with
+       records the host has not freed.
    * - ``top_ro_update_edge``, ``top_ro_setting_edge``
      - Host-update mode entered in each cycle from eight cycles before an
        RDO's start to two after it and around the end of its window, and
