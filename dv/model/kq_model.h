@@ -138,9 +138,11 @@ class Model {
   int capture_aw(uint64_t address, unsigned length);
   void capture_w(int handle, const uint64_t data[2], unsigned strobe);
   void capture_b(int handle, unsigned resp);
-  void capture_port(bool busy, bool new_address);
+  void capture_port(bool busy, bool new_address, bool w_offer);
   const CaptureTotals& capture_totals() const { return capture_.totals; }
   unsigned capture_ctrl() const { return capture_.ctrl; }
+  bool capture_stopped() const { return capture_.stopped; }
+  bool capture_draining() const { return capture_.draining || capture_.error_draining; }
   uint64_t capture_ring_base() const { return capture_.base; }
   uint64_t capture_ring_bytes() const { return uint64_t{1} << capture_.size_log2; }
 
@@ -267,6 +269,7 @@ class Model {
     uint64_t last = 0;
     unsigned bit = 0;
     uint64_t tag = 0;
+    unsigned record_tag = 0;  // 4-bit tag of the capture records
     bool charge = false;
     DiscSet set;
     bool invalid = false;
@@ -292,6 +295,7 @@ class Model {
     uint32_t racc = 0;
     uint64_t reset_end = 0;  // first cycle out of readout reset
     Window window;
+    Window ending;  // window that a cut or readout reset ends in this cycle
     int16_t adc[AdcLanes] = {};
     bool oor = false;
   };
@@ -304,6 +308,7 @@ class Model {
     bool pending = false;
     bool unknown = false;  // value and invalid flag come from unknown weights
     uint64_t tag = 0;
+    unsigned record_tag = 0;
     uint64_t deliver_cycle = 0;
   };
 
@@ -443,10 +448,14 @@ class Model {
   void rdo_cut(int channel);
   void readout_reset(int input);
   void readout_early_ends();
+  void readout_mode_locks();
+  unsigned readout_setting(Input& state, uint32_t offset, uint32_t data);
   void results_written();
   void end_window(int input, unsigned source, unsigned lane);
-  void readout_sample(int input, int lane, int16_t sample);
+  void readout_sample(Input& state, Window& window, int lane, int16_t sample);
+  void readout_take(int input, Window& window);
   void readout_finish(int input);
+  void readout_finish_ended(int input);
   void deliver_results();
   void decide(int channel);
   void apply_rules();
@@ -498,18 +507,18 @@ class Model {
 
   // capture
   void capture_reset_state();
+  bool capture_reset_due(uint64_t effect) const;
+  bool capture_idle_now() const;
+  const CaptureView& capture_view(uint64_t cycle);
   void capture_begin();
-  void capture_raw_cycle(int input);
-  void capture_raw_cut(int input);
+  void capture_admit();
+  void capture_drain_done();
+  void capture_raw_cycle(int input, const Window& window, bool last);
   void capture_result(int input, const Window& window, uint64_t write_cycle, bool value,
-                      bool invalid, CaptureMatch match);
-  void capture_emit(unsigned stream, CaptureRecord record);
+                      bool invalid);
+  void capture_emit(unsigned stream, CaptureRecord record, uint64_t made);
   void capture_slot_done();
-  void capture_resolve(unsigned stream, size_t count, bool inferred);
   void capture_stop(const std::string& why);
-  void capture_judge_drops();
-  bool capture_idle() const;
-  bool capture_busy() const;
   bool capture_write(uint32_t address, uint32_t data, RegResult* result);
   uint32_t capture_read(uint32_t address, RegResult* result);
   unsigned capture_irq_unknown() const;
@@ -566,6 +575,7 @@ class Model {
 
   std::vector<RdoEntry> rdo_entries_;
   std::array<std::vector<BusySpan>, NumInputs> busy_spans_;
+  std::map<uint64_t, unsigned> setting_codes_;  // readout settings judged in C + 1, by effect cycle
   // Bytes of each memory word that hold a value the model knows. Memories
   // are not reset, so every word starts unknown.
   std::vector<uint8_t> known_;

@@ -47,6 +47,7 @@ void Model::readout_reset_state() {
   }
   rdo_entries_.clear();
   for (auto& spans : busy_spans_) spans.clear();
+  setting_codes_.clear();
 }
 
 void Model::adc_input(int input, int16_t lane0, int16_t lane1, bool oor) {
@@ -216,9 +217,8 @@ void Model::apply_rules() {
 // End of a cycle, samples taken at the rising edge
 // =============================================================================
 
-void Model::readout_sample(int input, int lane, int16_t sample) {
-  Input& state = inputs_[input];
-  Window& window = state.window;
+void Model::readout_sample(Input& state, Window& window, int lane, int16_t sample) {
+  const int input = static_cast<int>(&state - inputs_.data());
   const uint64_t index = window.samples++;
   if (full_scale(sample)) {
     window.invalid = true;
@@ -294,10 +294,32 @@ void Model::readout_finish(int input) {
 
   cover(window.charge ? "ro_window_charge" : "ro_window_reflect");
   post_result(input, window.bit, window.tag, cycle_ + LResult - LDeliver, value, invalid,
-              window.unknown, !window.charge, window.sum_i, window.sum_q);
-  capture_result(input, window, cycle_ + LResult - LDeliver, value, invalid, CaptureExact);
+              window.unknown, true, window.sum_i, window.sum_q);
+  capture_result(input, window, cycle_ + LResult - LDeliver, value, invalid);
   shots_.push_back({input, window.bit, cycle_, cycle_ + LResult, value, invalid, false, false,
                     window.sum_i, window.sum_q, decision});
+  window.active = false;
+}
+
+// The ADC samples of one cycle into an open window
+void Model::readout_take(int input, Window& window) {
+  Input& state = inputs_[input];
+  if (state.oor) {
+    window.invalid = true;
+    cover("ro_oor_in_window");
+  }
+  for (int lane = 0; lane < AdcLanes; ++lane) readout_sample(state, window, lane, state.adc[lane]);
+}
+
+// A window ended by a cut or readout reset in E has taken the samples up to
+// E. Its result is invalid with value 0 and the partial sums.
+void Model::readout_finish_ended(int input) {
+  Window& window = inputs_[input].ending;
+  const uint64_t write_cycle = cycle_ + LResult - LDeliver;
+  post_result(input, window.bit, window.tag, write_cycle, false, true);
+  capture_result(input, window, write_cycle, false, true);
+  shots_.push_back({input, window.bit, cycle_, cycle_ + LResult, false, true, false, true,
+                    window.sum_i, window.sum_q, 0});
   window.active = false;
 }
 
@@ -306,13 +328,18 @@ void Model::readout_end() {
     Input& state = inputs_[input];
     Window& window = state.window;
     if (window.active && cycle_ >= window.open && cycle_ <= window.last) {
-      if (state.oor) {
-        window.invalid = true;
-        cover("ro_oor_in_window");
-      }
-      for (int lane = 0; lane < AdcLanes; ++lane) readout_sample(input, lane, state.adc[lane]);
-      capture_raw_cycle(input);
+      readout_take(input, window);
+      capture_raw_cycle(input, window, cycle_ == window.last);
       if (cycle_ == window.last) readout_finish(input);
+    }
+    Window& ending = state.ending;
+    if (ending.active && cycle_ == ending.end_at) {
+      const bool open = cycle_ >= ending.open && cycle_ <= ending.last;
+      if (open) {
+        readout_take(input, ending);
+        capture_raw_cycle(input, ending, true);
+      }
+      readout_finish_ended(input);
     }
     state.racc += 2 * state.nco_freq;
   }
@@ -321,6 +348,84 @@ void Model::readout_end() {
 // =============================================================================
 // Registers
 // =============================================================================
+
+// The settings of an input are judged in C + 1, after that cycle's
+// arbitration, so an RDO that starts in C + 2 is the first to see MODE and
+// RO_DELAY. They are locked while the window is scheduled or open, and MODE
+// also from S - 2 of every accepted RDO, cancelled ones included.
+void Model::readout_mode_locks() {
+  for (const PendingWrite& write : pending_writes_) {
+    const uint32_t offset = write.address & 0xff;
+    if (write.effect_cycle != cycle_ + LReg - 1 || write.strobe != 0xf ||
+        write.address < RegReadoutBase ||
+        write.address >= RegReadoutBase + NumInputs * RegReadoutSpan || offset == RegRoStatus ||
+        offset == RegRoCmd || !readout_mapped(write.address)) {
+      continue;
+    }
+    const int input = static_cast<int>((write.address - RegReadoutBase) / RegReadoutSpan);
+    Input& state = inputs_[input];
+    bool committed = false;
+    bool starting = false;
+    for (const RdoEntry& entry : rdo_entries_) {
+      if (static_cast<int>(entry.input) == input && entry.arbitrated && entry.owner &&
+          entry.code == ErrNone) {
+        committed = true;
+        starting |= entry.start == cycle_;
+      }
+    }
+    if (offset == RegRoMode && committed && !starting && !state.window.active) {
+      cover("ro_mode_locked_before_start");
+    }
+    // MODE and RO_DELAY change here, the other settings in C + 3.
+    unsigned code = ErrNone;
+    if (state.window.active || starting || (offset == RegRoMode && committed)) {
+      code = ErrRegLocked;
+    } else if (offset == RegRoMode || offset == RegRoDelay) {
+      code = readout_setting(state, offset, write.data);
+    }
+    setting_codes_[write.effect_cycle] = code;
+  }
+}
+
+// Returns ErrRegValue for a value out of range, which changes nothing.
+unsigned Model::readout_setting(Input& state, uint32_t offset, uint32_t data) {
+  switch (offset) {
+    case RegRoMode:
+      state.mode = data & 1;
+      state.update = (data >> 1) & 1;
+      return ErrNone;
+    case RegRoDelay:
+      if ((data & 0xffff) < static_cast<uint32_t>(MinRoDelay)) return ErrRegValue;
+      state.ro_delay = data & 0xffff;
+      return ErrNone;
+    case RegRoNcoFreq:
+      state.nco_freq = data;
+      return ErrNone;
+    default:
+      break;
+  }
+  DiscSet& set = state.sets[(offset - RegRoSetBase) / RegRoSetSpan];
+  switch ((offset - RegRoSetBase) % RegRoSetSpan) {
+    case RegRoRotation:
+      set.rotation = data;
+      break;
+    case RegRoThreshold:
+      set.threshold = data;
+      break;
+    case RegRoShift:
+      if ((data & 0x1f) > MaxInputShift) return ErrRegValue;
+      set.shift = data & ShiftMask;
+      break;
+    case RegRoWeight:
+      set.weight = data & (WeightDepth - 1);
+      break;
+    default:
+      if ((data & 0xf) > MaxFilterLength) return ErrRegValue;
+      set.charge = data & ChargeMask;
+      break;
+  }
+  return ErrNone;
+}
 
 bool Model::readout_mapped(uint32_t address) const {
   const uint32_t offset = address & 0xff;
@@ -359,51 +464,24 @@ bool Model::readout_write(uint32_t address, uint32_t data, RegResult* result) {
   }
 
   const int input = static_cast<int>((address - RegReadoutBase) / RegReadoutSpan);
-  Input& state = inputs_[input];
   if (offset == RegRoStatus) return true;
   if (offset == RegRoCmd) {
     if (data & 1) readout_reset(input);
     return true;
   }
 
-  // settings, locked while a window is scheduled or open
-  if (state.window.active) return refuse(ErrRegLocked);
-  switch (offset) {
-    case RegRoMode:
-      state.mode = data & 1;
-      state.update = (data >> 1) & 1;
-      return true;
-    case RegRoDelay:
-      if ((data & 0xffff) < static_cast<uint32_t>(MinRoDelay)) return refuse(ErrRegValue);
-      state.ro_delay = data & 0xffff;
-      return true;
-    case RegRoNcoFreq:
-      state.nco_freq = data;
-      return true;
-    default:
-      break;
+  // settings, judged and applied when they reached their registers
+  const auto judged = setting_codes_.find(cycle_);
+  if (judged == setting_codes_.end()) {
+    errors_.push_back("readout setting write at " + std::to_string(address) + " was never judged");
+    return false;
   }
-  DiscSet& set = state.sets[(offset - RegRoSetBase) / RegRoSetSpan];
-  switch ((offset - RegRoSetBase) % RegRoSetSpan) {
-    case RegRoRotation:
-      set.rotation = data;
-      break;
-    case RegRoThreshold:
-      set.threshold = data;
-      break;
-    case RegRoShift:
-      if ((data & 0x1f) > MaxInputShift) return refuse(ErrRegValue);
-      set.shift = data & ShiftMask;
-      break;
-    case RegRoWeight:
-      set.weight = data & (WeightDepth - 1);
-      break;
-    default:
-      if ((data & 0xf) > MaxFilterLength) return refuse(ErrRegValue);
-      set.charge = data & ChargeMask;
-      break;
+  unsigned code = judged->second;
+  setting_codes_.erase(judged);
+  if (code == ErrNone && offset != RegRoMode && offset != RegRoDelay) {
+    code = readout_setting(inputs_[input], offset, data);
   }
-  return true;
+  return code == ErrNone ? true : refuse(code);
 }
 
 void Model::readout_views(uint32_t views[4], uint32_t status[NumInputs]) const {
