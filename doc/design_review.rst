@@ -441,3 +441,17 @@ are listed below.
      - ``issue_engine``, ``top_bar_masks``, ``top_bar_timeout`` and the
        barrier proof, which still assumes that no channel arrives and halts
        in the same cycle, so no run places the case itself.
+   * - RTL-18
+     - A capture reset set WPTR to zero and left RPTR where it was, so the
+       ring counted the bytes from RPTR to the ring end as unread. A host
+       that read from RPTR to WPTR after the reset took stale records as new
+       ones, and records after the reset were dropped for a lack of room
+       while RPTR stood just above zero.
+     - medium
+     - The drain end of a capture reset clears RPTR in the cycle it clears
+       WPTR, so both read zero from cycle *D* + 1, and the admission counts
+       the ring as empty from cycle *D* + 2. An error stop keeps both
+       pointers. Section 9.4 gives the cycles.
+     - ``capture_drain`` (reset with RPTR at 0x20 and WPTR at 0xc0, one
+       result per cycle across the drain end), ``capture_exact``, the rule
+       checker of ``kq_capture`` and the ``kq_cap_admit`` proof
