@@ -454,4 +454,5 @@ are listed below.
        pointers. Section 9.4 gives the cycles.
      - ``capture_drain`` (reset with RPTR at 0x20 and WPTR at 0xc0, one
        result per cycle across the drain end), ``capture_exact``, the rule
-       checker of ``kq_capture`` and the ``kq_cap_admit`` proof
+       checker of ``kq_capture`` and the ``kq_cap_admit`` proof. No
+       top-level test places a capture reset with RPTR off zero yet.
