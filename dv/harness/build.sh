@@ -115,7 +115,9 @@ if [ -x "$out/kq_harness" ] && [ "$(cat "$out/stamp" 2>/dev/null)" = "$stamp" ];
   exit 0
 fi
 
-rm -f "$out/stamp" "$out/kq_harness"
+# The make file of Verilator does not follow the testbench headers, so the
+# testbench objects are always rebuilt to avoid linking stale ones.
+rm -f "$out/stamp" "$out/kq_harness" "$out"/obj/kq_*.o
 echo "building $out/kq_harness"
 cpp=()
 for file in "${model[@]}" "${bench[@]}" dv/harness/kq_dut_verilator.cpp; do
