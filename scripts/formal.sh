@@ -9,7 +9,9 @@ export TMPDIR=/tmp
 root=$(cd "$(dirname "$0")/.." && pwd)
 work=$(realpath -m "${FORMAL_DIR:-build/formal}")
 limit=${FORMAL_TIMEOUT:-900}
-jobs=${FORMAL_JOBS:-2}
+# Half the cores by default, because each proof engine takes a core and yosys
+# preparation runs beside it.
+jobs=${FORMAL_JOBS:-$(( $(nproc) > 3 ? $(nproc) / 2 : 2 ))}
 
 if ! command -v sby >/dev/null; then
   echo "FAIL formal: sby is not on PATH"

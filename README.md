@@ -89,7 +89,7 @@ each and a closing line `N passed, N failed`:
 * `make coverage`: the test list again on coverage builds in a copy of the
   tree, line and branch coverage of the shipped RTL and every cover point of
   the test plan.
-* `make formal`: every SymbiYosys proof in `dv/formal`, two at a time
+* `make formal`: every SymbiYosys proof in `dv/formal`, on half the cores
   (`FORMAL_JOBS` sets the number).
 * `make mutants`: every active row of the mutant table, `MUTANT_JOBS` rows
   at once (all cores by default).
