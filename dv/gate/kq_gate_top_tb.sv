@@ -16,7 +16,7 @@ module kq_gate_top_tb;
   localparam int DacWidth = NumChannels * Lanes * SampleWidth;
   localparam int ChannelWidth = Lanes * SampleWidth;
 
-  localparam int LStart = 12;
+  localparam int LStart = 15;
   localparam int LOut = 19;
   localparam int LDrain = 84;
   localparam int PulseCycles = 12;
@@ -29,9 +29,9 @@ module kq_gate_top_tb;
   localparam logic [31:0] IdValue = 32'h4b51_4355;
   localparam logic [2:0] StateDone = 3'd4;
 
-  // STA amp=20000 dur=12 on frame 0 without envelope, then END dur=6
+  // STA amp=20000 dur=12 on frame 0 without envelope, then END dur=9 (L_SWAP)
   localparam logic [63:0] PulseWord = 64'h1000_0000_c000_4e20;
-  localparam logic [63:0] EndWord = 64'h9000_0000_6000_0000;
+  localparam logic [63:0] EndWord = 64'h9000_0000_9000_0000;
 
   // ===========================================================================
   // Ports
