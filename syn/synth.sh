@@ -127,11 +127,21 @@ fi
 
 python3 "$root/syn/netlist.py" shell "$root/rtl/channel/kq_channel.sv" "$base/kq_channel_shell.sv" ||
   exit 1
-(run_flow kq_top kq_top KQ_CHANNEL_SHELL="$base/kq_channel_shell.sv") &
-top_pid=$!
+top_stamp=$base/kq_top/sources.sha256
+if [ -f "$(netlist kq_top kq_top)" ] && [ -f "$top_stamp" ] &&
+  [ "$(cat "$top_stamp")" = "$stamp" ]; then
+  echo "synth: kq_top netlist matches the sources, kept"
+  top_pid=
+else
+  (run_flow kq_top kq_top KQ_CHANNEL_SHELL="$base/kq_channel_shell.sv" &&
+    echo "$stamp" >"$top_stamp") &
+  top_pid=$!
+fi
 
 failed=0
-wait $top_pid || failed=1
+if [ -n "$top_pid" ]; then
+  wait "$top_pid" || failed=1
+fi
 if [ -n "$channel_pid" ]; then
   wait "$channel_pid" || failed=1
 fi
@@ -142,7 +152,9 @@ fi
 
 if [ -n "${SYN_CHANNEL_FROM:-}" ]; then
   from=$(realpath -m "$SYN_CHANNEL_FROM")
-  if [ ! -f "$from/results/asap7/kq_channel/base/1_2_yosys.v" ] || [ ! -f "$from/time.txt" ]; then
+  # The run time is written when the channel flow exits, so an empty file
+  # means that the build is still going.
+  if [ ! -f "$from/results/asap7/kq_channel/base/1_2_yosys.v" ] || [ ! -s "$from/time.txt" ]; then
     echo "FAIL synth: no finished channel build in $from"
     exit 1
   fi
