@@ -236,7 +236,6 @@ void Bench::check_outputs(const Inputs& in, const Outputs& out) {
   const uint64_t here = cycle();
 
   // DAC lanes
-  model.match_outputs(out.dac_i, out.dac_q);
   for (int channel = 0; channel < NumChannels; ++channel) {
     for (int lane = 0; lane < Lanes; ++lane) {
       const int32_t model_i = model.dac_i(channel, lane);

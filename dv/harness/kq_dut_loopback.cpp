@@ -13,6 +13,10 @@ namespace kq {
 
 namespace {
 
+// A write is answered once its write half can have reached the envelope
+// copies, as the RTL does.
+constexpr uint64_t WriteResponseDelay = 7;
+
 // Answers every port from its own model instance. It checks the testbench,
 // the test inputs and their written expectations, never the RTL.
 class LoopbackDut : public Dut {
@@ -103,6 +107,7 @@ class LoopbackDut : public Dut {
       Write* write = next_w();
       model_.mem_w(write->handle, in.axi_wdata, in.axi_wstrb);
       ++write->beats;
+      write->respond_at = model_.cycle() + WriteResponseDelay;
     }
     if (out.axi_bvalid && in.axi_bready) writes_.pop_front();
 
@@ -139,7 +144,8 @@ class LoopbackDut : public Dut {
       lite_state_ = LiteRespond;
     }
     if (!writes_.empty() && !writes_.front().presented &&
-        writes_.front().beats == writes_.front().length + 1) {
+        writes_.front().beats == writes_.front().length + 1 &&
+        model_.cycle() >= writes_.front().respond_at) {
       writes_.front().resp = model_.mem_b(writes_.front().handle, RespDecide).resp;
       writes_.front().presented = true;
     }
@@ -164,6 +170,7 @@ class LoopbackDut : public Dut {
     int handle = 0;
     bool presented = false;
     unsigned resp = 0;
+    uint64_t respond_at = 0;
   };
 
   struct Read {

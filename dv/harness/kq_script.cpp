@@ -134,6 +134,7 @@ class Runner {
   void do_trig(const Line& line);
   void do_log(const Line& line);
   void do_armrace(const Line& line);
+  void do_startrace(const Line& line);
   void do_adc(const Line& line);
   void do_shot(const Line& line);
   void do_state(const Line& line);
@@ -694,6 +695,58 @@ void Runner::do_armrace(const Line& line) {
          static_cast<long long>(achieved));
 }
 
+// One partial AXI4 beat and an immediate START, the START accepted offset
+// cycles after the beat's W handshake. The probe goes to a spare descriptor,
+// so it changes nothing that a pulse reads.
+void Runner::do_startrace(const Line& line) {
+  allow(line, {"ch", "addr", "data", "strb", "offset"});
+  const uint32_t address = static_cast<uint32_t>(key(line, "addr", 0));
+  const uint64_t data = static_cast<uint64_t>(key(line, "data", 0));
+  const unsigned strobe = static_cast<unsigned>(key(line, "strb", 0xff));
+  const int64_t offset = key(line, "offset", 0);
+  const uint32_t command = static_cast<uint32_t>(key(line, "ch", 0) & 0xff);
+  const uint32_t spare = MemDescBase + 8 * (NumEnvIds - 1);
+  const bool saved_gaps = bench_->gaps;
+  const bool saved_backpressure = bench_->backpressure;
+  bench_->gaps = false;
+  bench_->backpressure = false;
+
+  // latencies from a probe of each kind
+  MemHandle probe_mem = bench_->mem.write(spare, {0}, {0xff});
+  const uint64_t mem_queued = bench_->cycle();
+  wait_for(probe_mem);
+  const int64_t w_delay = static_cast<int64_t>(probe_mem->w_cycles.at(0) - mem_queued);
+  LiteHandle probe_lite = bench_->lite.write(RegGlobalBase + RegScratch, 0);
+  const uint64_t lite_queued = bench_->cycle();
+  wait_for(probe_lite);
+  const int64_t lite_delay = static_cast<int64_t>(probe_lite->accept_cycle - lite_queued);
+
+  // the race
+  const int64_t lite_at = w_delay + offset - lite_delay;
+  MemHandle beat;
+  LiteHandle start;
+  for (int64_t step = std::min<int64_t>(0, lite_at); step <= std::max<int64_t>(0, lite_at); ++step) {
+    if (step == 0) beat = bench_->mem.write(address, {data}, {strobe});
+    if (step == lite_at) start = bench_->lite.write(RegTimebaseBase + RegStartCmd, command);
+    if (step != std::max<int64_t>(0, lite_at)) bench_->step();
+  }
+  wait_for(beat);
+  wait_for(start);
+  bench_->gaps = saved_gaps;
+  bench_->backpressure = saved_backpressure;
+  if (bench_->stopped() || beat->dropped || start->dropped) return;
+  symbols_["accept"] = static_cast<int64_t>(start->accept_time);
+  symbols_["start"] = static_cast<int64_t>(start->accept_time) + LStart;
+  const int64_t achieved =
+      static_cast<int64_t>(start->accept_cycle) - static_cast<int64_t>(beat->w_cycles.at(0));
+  if (achieved != offset) {
+    error("START accepted " + std::to_string(achieved) + " cycles after the beat, not " +
+          std::to_string(offset));
+  }
+  printf("startrace: beat %s, START %lld cycles after it\n",
+         beat->resp == RespOkay ? "written" : "refused", static_cast<long long>(achieved));
+}
+
 // adc N random | tone [amp= freq= phase= noise= offset= ref=] | add | force | oor
 // | clear. Events take at= (time base), len= (cycles) and lanes= (mask).
 void Runner::do_adc(const Line& line) {
@@ -1244,6 +1297,8 @@ void Runner::command(const Line& line, size_t* index, const std::vector<Line>& l
     do_shot(line);
   } else if (verb == "armrace") {
     do_armrace(line);
+  } else if (verb == "startrace") {
+    do_startrace(line);
   } else if (verb == "settle") {
     do_settle(line);
   } else if (verb == "coef") {

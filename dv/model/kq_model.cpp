@@ -237,6 +237,7 @@ void Model::begin_cycle() {
   }
   start_views_.push_back(view);
   if (start_views_.size() > 4) start_views_.pop_front();
+  judge_writes();
 
   // register reads sampled in this cycle
   for (auto read = pending_reads_.begin(); read != pending_reads_.end();) {
@@ -785,9 +786,7 @@ void Model::compute_samples(int channel) {
 }
 
 // Stages 10 to 17 run ChainDepth cycles behind the samples, when every
-// coefficient they use is settled. Clips on which the open timing readings
-// differ reach the counters once the DAC samples settle the readings, so a
-// CLIP read in between may be short.
+// coefficient they use is settled.
 void Model::condition(int channel) {
   if (cycle_ < ChainDepth) return;
   const Channel& state = channels_[channel];
@@ -805,7 +804,7 @@ void Model::condition(int channel) {
   clip_q_add_[channel] += clip_q;
 }
 
-void Model::output_samples(size_t reading, int channel, int32_t i[Lanes], int32_t q[Lanes]) const {
+void Model::output_samples(int channel, int32_t i[Lanes], int32_t q[Lanes]) const {
   const Channel& state = channels_[channel];
   for (int lane = 0; lane < Lanes; ++lane) {
     const int64_t source =
@@ -813,7 +812,7 @@ void Model::output_samples(size_t reading, int channel, int32_t i[Lanes], int32_
     i[lane] = 0;
     q[lane] = 0;
     if (source >= static_cast<int64_t>(state.history_from)) {
-      chain_.output(reading, channel, static_cast<uint64_t>(source), &i[lane], &q[lane]);
+      chain_.output(channel, static_cast<uint64_t>(source), &i[lane], &q[lane]);
     }
   }
 }
@@ -821,29 +820,7 @@ void Model::output_samples(size_t reading, int channel, int32_t i[Lanes], int32_
 void Model::compute_outputs() {
   for (int channel = 0; channel < NumChannels; ++channel) {
     condition(channel);
-    output_samples(0, channel, dac_i_[channel], dac_q_[channel]);
-  }
-  for (const std::string& problem : chain_.take_errors()) errors_.push_back(problem);
-}
-
-void Model::match_outputs(const int16_t dut_i[NumChannels][Lanes],
-                          const int16_t dut_q[NumChannels][Lanes]) {
-  const size_t count = chain_.readings();
-  if (count < 2) return;
-  std::vector<bool> matching(count, true);
-  for (size_t reading = 0; reading < count; ++reading) {
-    for (int channel = 0; channel < NumChannels; ++channel) {
-      int32_t i[Lanes];
-      int32_t q[Lanes];
-      output_samples(reading, channel, i, q);
-      for (int lane = 0; lane < Lanes; ++lane) {
-        if (i[lane] != dut_i[channel][lane] || q[lane] != dut_q[channel][lane]) matching[reading] = false;
-      }
-    }
-  }
-  chain_.keep(matching);
-  for (int channel = 0; channel < NumChannels; ++channel) {
-    output_samples(0, channel, dac_i_[channel], dac_q_[channel]);
+    output_samples(channel, dac_i_[channel], dac_q_[channel]);
   }
 }
 

@@ -115,9 +115,6 @@ class Model {
   int32_t dac_i(int channel, int lane) const { return dac_i_[channel][lane]; }
   int32_t dac_q(int channel, int lane) const { return dac_q_[channel][lane]; }
 
-  // Settles the open readings of the conditioning timing against the DUT's
-  // DAC samples of the current cycle.
-  void match_outputs(const int16_t dut_i[NumChannels][Lanes], const int16_t dut_q[NumChannels][Lanes]);
   std::string chain_timing() const { return chain_.timing(); }
   bool irq() const { return irq_; }
 
@@ -368,6 +365,8 @@ class Model {
     uint32_t address;
     uint32_t data;
     unsigned strobe;
+    bool judged = false;
+    unsigned refusal = 0;  // code logged when the write reached its register
   };
 
   struct PendingRead {
@@ -391,6 +390,7 @@ class Model {
     unsigned burst;
     uint64_t aw_cycle;
     std::vector<WriteBeat> beats;
+    bool alone = true;  // met no other access in the memory port
   };
 
   struct ReadBurst {
@@ -416,6 +416,9 @@ class Model {
 
   void reset_state();
   void log_advance();
+  void judge_writes();
+  unsigned write_refusal(uint32_t address, uint32_t data, unsigned strobe) const;
+  unsigned readout_refusal(uint32_t address, uint32_t data) const;
   void apply_write(const PendingWrite& write);
   uint32_t read_register(uint32_t address, bool log_probe, RegResult* result);
   bool register_mapped(uint32_t address) const;
@@ -450,7 +453,7 @@ class Model {
   void deliver_results();
   void decide(int channel);
   void apply_rules();
-  bool readout_write(uint32_t address, uint32_t data, RegResult* result);
+  void readout_write(uint32_t address, uint32_t data);
   uint32_t readout_read(uint32_t address, RegResult* result);
   void readout_views(uint32_t views[4], uint32_t status[NumInputs]) const;
   bool readout_mapped(uint32_t address) const;
@@ -460,7 +463,7 @@ class Model {
   uint32_t unknown_bits() const;
   void compute_outputs();
   void condition(int channel);
-  void output_samples(size_t reading, int channel, int32_t i[Lanes], int32_t q[Lanes]) const;
+  void output_samples(int channel, int32_t i[Lanes], int32_t q[Lanes]) const;
   void record_locks();
   uint32_t status_word(int channel) const;
   uint32_t summary_word() const;
@@ -487,6 +490,7 @@ class Model {
   unsigned lock_mask_now() const;
   void log_refusal(uint32_t address, uint64_t from);
   int lock_over(unsigned bit, uint64_t from, uint64_t to) const;
+  bool copy_arrival(const WriteBurst& burst, uint64_t* first, uint64_t* last) const;
   uint64_t memory_word(uint32_t address) const;
   uint64_t merge_word(uint32_t address, uint64_t old_word, uint64_t data, unsigned strobe) const;
   void store_word(uint32_t address, uint64_t word);

@@ -7,7 +7,6 @@
 #include <array>
 #include <cstdint>
 #include <deque>
-#include <functional>
 #include <string>
 #include <vector>
 
@@ -35,8 +34,7 @@ constexpr int IirSections = 2;
 constexpr int IirCoefs = 4;
 constexpr int CoefWords = (RegChCoefEnd - RegChIirD1) / 4;
 
-// stage that uses a coefficient group, counted as in the pulse pipeline
-enum CoefGroup { GroupMatrix, GroupOffset, GroupFir, GroupIirB, GroupIirD, NumCoefGroups };
+enum CoefGroup { GroupMatrix, GroupOffset, GroupFir, GroupIir, NumCoefGroups };
 
 // =============================================================================
 // Chain
@@ -56,8 +54,7 @@ class CondChain {
   // registers, written in the cycle the write takes effect
   static bool mapped(uint32_t offset);
   void reset(uint64_t cycle);
-  void write(int channel, uint32_t offset, uint32_t data, uint64_t cycle, unsigned mode,
-             const std::function<bool(uint64_t, uint64_t)>& live);
+  void write(int channel, uint32_t offset, uint32_t data, uint64_t cycle);
   uint32_t read(int channel, uint32_t offset) const;
   bool identity(int channel) const;
 
@@ -65,13 +62,10 @@ class CondChain {
   // called in cycle t + 17, once every coefficient those stages use is known.
   void process(int channel, uint64_t sample_cycle, const ChainInput input[Lanes], unsigned mode);
 
-  // Saturated and masked sample n of a channel under one timing reading
-  size_t readings() const { return readings_.size(); }
-  void output(size_t reading, int channel, uint64_t sample, int32_t* i, int32_t* q) const;
-  void keep(const std::vector<bool>& matching);
+  // Saturated and masked sample n of a channel
+  void output(int channel, uint64_t sample, int32_t* i, int32_t* q) const;
   void take_clips(int channel, uint32_t* clip_i, uint32_t* clip_q);
   std::string timing() const;
-  std::vector<std::string> take_errors();
 
  private:
   struct Coefs {
@@ -92,22 +86,12 @@ class CondChain {
     uint32_t clip_q = 0;
   };
 
-  // One reading of the cycle in which a coefficient change reaches each
-  // group, as a shift from the nominal cycle. A group without a shift has
-  // not yet met a change that its data could show.
-  struct Reading {
-    std::array<int, NumCoefGroups> shift;
-    std::array<ChannelState, NumChannels> channels;
-  };
-
   static Coefs identity_coefs();
   const Coefs& coefs_at(int channel, uint64_t cycle) const;
   void prune_versions(int channel, uint64_t cycle);
 
   std::array<std::deque<Version>, NumChannels> versions_;
-  std::vector<Reading> readings_;
-  std::array<std::vector<int>, NumCoefGroups> open_;
-  std::vector<std::string> errors_;
+  std::array<ChannelState, NumChannels> channels_;
 };
 
 }  // namespace kq

@@ -14,7 +14,6 @@ namespace {
 constexpr uint64_t DescFieldMask = 0x0000000f7fff3fffull;
 constexpr size_t LockHistory = 16384;
 constexpr size_t LogMatchDepth = 8;
-constexpr uint64_t HistoryCycles = 1000;
 
 // lock history bits of the weight memories, one per input
 constexpr unsigned WeightLockBit = 17;
@@ -83,24 +82,87 @@ bool Model::register_mapped(uint32_t address) const {
   return false;
 }
 
-// Locks and values are judged in the cycle the write takes effect.
+// =============================================================================
+// Register writes
+// =============================================================================
+
+// Refusal code of a write judged in cycle C + 1, ErrNone when it is taken.
+// Capture registers and START judge their own conditions later.
+unsigned Model::write_refusal(uint32_t address, uint32_t data, unsigned strobe) const {
+  const uint32_t offset = address & 0xff;
+  if (!register_mapped(address)) return ErrNone;
+  if (strobe != 0xf) return ErrRegValue;
+  if (readout_mapped(address)) return readout_refusal(address, data);
+
+  switch (address & 0xff00) {
+    case RegCapBase:
+    case RegGlobalBase:
+    case RegTimebaseBase:
+    case RegErrlogBase:
+    case RegStatsBase:
+      return ErrNone;
+    case RegTriggerBase:
+      if (offset < RegTrigGlitch) {
+        for (const Channel& state : channels_) {
+          if (state.state == ChRunning && state.wait == WaitSync &&
+              state.sync_trigger == offset / 4) {
+            return ErrRegLocked;
+          }
+        }
+      }
+      return ErrNone;
+    case RegEnvBase:
+      for (int channel = 0; channel < NumChannels; ++channel) {
+        if (busy(channel)) return ErrRegLocked;
+      }
+      return ErrNone;
+    default:
+      break;
+  }
+
+  const int channel = static_cast<int>((address - RegChannelBase) / RegChannelSpan);
+  const Channel& state = channels_[channel];
+  switch (offset) {
+    case RegChCtrl:
+      // With a swap armed only a change of the bank select is refused.
+      if (busy(channel) || (state.armed && ((data >> 1) & 1) != state.bank)) return ErrRegLocked;
+      return ErrNone;
+    case RegChSkew:
+    case RegChSlew:
+      return busy(channel) ? ErrRegLocked : ErrNone;
+    case RegChTimeout:
+      return data == 0 ? ErrRegValue : ErrNone;
+    default:
+      return ErrNone;
+  }
+}
+
+// Runs in C + 1 once the state of that cycle is settled, so a refusal is
+// logged with the time of the decision.
+void Model::judge_writes() {
+  for (PendingWrite& write : pending_writes_) {
+    if (write.judged || write.effect_cycle != cycle_ + LReg - 1) continue;
+    write.judged = true;
+    write.refusal = write_refusal(write.address, write.data, write.strobe);
+    if (write.refusal != ErrNone) log_event(SrcHostReg, write.refusal, write.address);
+  }
+}
+
 void Model::apply_write(const PendingWrite& write) {
   RegResult result;
   const uint32_t address = write.address;
   const uint32_t data = write.data;
   const uint32_t offset = address & 0xff;
 
-  auto refuse = [&](unsigned code) {
-    result.resp = RespSlverr;
-    log_event(SrcHostReg, code, address, time_at(cycle_ - LReg), time_);
-  };
-
+  if (!write.judged) {
+    errors_.push_back("register write at " + hex(address) + " took effect without a judgement");
+  }
   if (!register_mapped(address)) {
     result.resp = RespDecerr;
-  } else if (write.strobe != 0xf) {
-    refuse(ErrRegValue);
+  } else if (write.refusal != ErrNone) {
+    result.resp = RespSlverr;
   } else if (readout_mapped(address)) {
-    readout_write(address, data, &result);
+    readout_write(address, data);
   } else if ((address & 0xff00) == RegCapBase) {
     capture_write(address, data, &result);
   } else if ((address & 0xff00) == RegGlobalBase) {
@@ -116,18 +178,7 @@ void Model::apply_write(const PendingWrite& write) {
     }
   } else if ((address & 0xff00) == RegTriggerBase) {
     if (offset < RegTrigGlitch) {
-      const unsigned trigger = offset / 4;
-      bool locked = false;
-      for (const Channel& state : channels_) {
-        if (state.state == ChRunning && state.wait == WaitSync && state.sync_trigger == trigger) {
-          locked = true;
-        }
-      }
-      if (locked) {
-        refuse(ErrRegLocked);
-      } else {
-        triggers_[trigger].width = data & 0xff;
-      }
+      triggers_[offset / 4].width = data & 0xff;
     } else if (offset < RegTrigLevel) {
       triggers_[(offset - RegTrigGlitch) / 4].glitches = 0;
     }
@@ -139,26 +190,14 @@ void Model::apply_write(const PendingWrite& write) {
   } else if ((address & 0xff00) == RegStatsBase) {
     stats_.write(offset, data);
   } else if ((address & 0xff00) == RegEnvBase) {
-    bool any_busy = false;
-    for (int channel = 0; channel < NumChannels; ++channel) any_busy |= busy(channel);
-    if (any_busy) {
-      refuse(ErrRegLocked);
-    } else {
-      env_count_ = data & 0x3f;
-    }
+    env_count_ = data & 0x3f;
   } else {
     const int channel = static_cast<int>((address - RegChannelBase) / RegChannelSpan);
     Channel& state = channels_[channel];
-    const bool locked = busy(channel);
     switch (offset) {
       case RegChCtrl:
-        // With a swap armed only a change of the bank select is refused.
-        if (locked || (state.armed && ((data >> 1) & 1) != state.bank)) {
-          refuse(ErrRegLocked);
-        } else {
-          state.mode = data & 1;
-          state.bank = (data >> 1) & 1;
-        }
+        state.mode = data & 1;
+        state.bank = (data >> 1) & 1;
         break;
       case RegChCmd:
         if (data & 1) state.stopping = true;
@@ -188,25 +227,13 @@ void Model::apply_write(const PendingWrite& write) {
         }
         break;
       case RegChSkew:
-        if (locked) {
-          refuse(ErrRegLocked);
-        } else {
-          state.skew = data & 0xff;
-        }
+        state.skew = data & 0xff;
         break;
       case RegChSlew:
-        if (locked) {
-          refuse(ErrRegLocked);
-        } else {
-          state.slew = data & 0xffff;
-        }
+        state.slew = data & 0xffff;
         break;
       case RegChTimeout:
-        if (data == 0) {
-          refuse(ErrRegValue);
-        } else {
-          state.timeout = data;
-        }
+        state.timeout = data;
         break;
       case RegChViolation:
         state.violation &= ~(data & 3);
@@ -218,19 +245,7 @@ void Model::apply_write(const PendingWrite& write) {
         state.clip_q = 0;
         break;
       default:
-        if (CondChain::mapped(offset)) {
-          // Start cycles from first to last with a sample that is not masked
-          auto live = [&](uint64_t first, uint64_t last) {
-            for (uint64_t sample_cycle = first; sample_cycle <= last; ++sample_cycle) {
-              if (sample_cycle + HistoryCycles <= cycle_ || 4 * sample_cycle < state.history_from) {
-                continue;
-              }
-              if (!state.history[(4 * sample_cycle) % state.history.size()].masked) return true;
-            }
-            return false;
-          };
-          chain_.write(channel, offset, data, cycle_, state.mode, live);
-        }
+        if (CondChain::mapped(offset)) chain_.write(channel, offset, data, cycle_);
         break;
     }
   }
@@ -460,21 +475,24 @@ std::string Model::log_resolve(uint64_t time, uint32_t info) {
     return "log read empty, model holds " + std::to_string(log_fifo_.size()) + " records";
   }
 
-  // Records of different sources that arrive close together may leave the
-  // arbiter in any order, so the pop is matched against the oldest few.
+  // Records with an exact time leave the arbiter in the model's order. A
+  // record whose event cycle is only bounded may pass them or be passed.
   const size_t depth = std::min(log_fifo_.size(), LogMatchDepth);
+  bool exact_ahead = false;
   for (size_t index = 0; index < depth; ++index) {
     const LogRecord& record = log_fifo_[index];
+    const bool bounded = record.time_low != record.time_high;
     const bool code_ok = record.code == code || (record.alt_code != 0 && record.alt_code == code);
     if (record.source == source && code_ok && record.detail == detail &&
-        time >= record.time_low && time <= record.time_high) {
+        time >= record.time_low && time <= record.time_high && (bounded || !exact_ahead)) {
       log_fifo_.erase(log_fifo_.begin() + static_cast<long>(index));
       return "";
     }
+    exact_ahead |= !bounded;
   }
   std::string text = "log record time=" + std::to_string(time) + " src=" +
                      std::to_string(source) + " code=" + error_name(code) + " detail=" +
-                     hex(detail) + " is not among the model's oldest:";
+                     hex(detail) + " is not the model's next:";
   for (size_t index = 0; index < depth; ++index) {
     const LogRecord& record = log_fifo_[index];
     text += " [time=" + std::to_string(record.time_low);
@@ -661,7 +679,10 @@ uint32_t Model::beat_address(uint32_t address, unsigned size, unsigned burst,
 
 int Model::mem_aw(uint32_t address, unsigned length, unsigned size, unsigned burst) {
   const int handle = next_handle_++;
+  const bool alone = write_bursts_.empty() && read_bursts_.empty();
+  for (auto& [other, burst_entry] : write_bursts_) burst_entry.alone = false;
   WriteBurst& entry = write_bursts_[handle];
+  entry.alone = alone;
   entry.address = address & MemAddrMask;
   entry.length = length;
   entry.size = size;
@@ -692,6 +713,10 @@ MemCheck Model::mem_b(int handle, unsigned dut_resp) {
   std::vector<int> outcome(entry.beats.size(), Allowed);
   unsigned definite = RespOkay;
   int racy = 0;
+  uint64_t arrival_first = 0;
+  uint64_t arrival_last = 0;
+  const bool copies = !bad_burst && copy_arrival(entry, &arrival_first, &arrival_last) &&
+                      arrival_last <= cycle_;
   for (size_t beat = 0; beat < entry.beats.size(); ++beat) {
     const WriteBeat& item = entry.beats[beat];
     int channel = 0;
@@ -700,6 +725,11 @@ MemCheck Model::mem_b(int handle, unsigned dut_resp) {
       outcome[beat] = Refused;
     } else if (decode_memory(item.address, &channel, &bank) == RegionNone) {
       outcome[beat] = Unmapped;
+    } else if (copies) {
+      // The copies hold the lock from the cycle after the first channel
+      // becomes busy to the cycle after the last one leaves busy.
+      const int lock = lock_over(lock_bit(item.address), arrival_first - 1, arrival_last - 1);
+      outcome[beat] = lock == 0 ? Allowed : (lock == 1 ? Refused : Racy);
     } else {
       const int lock = lock_over(lock_bit(item.address), item.w_cycle, cycle_);
       outcome[beat] = lock == 0 ? Allowed : (lock == 1 ? Refused : Racy);
@@ -767,8 +797,47 @@ MemCheck Model::mem_b(int handle, unsigned dut_resp) {
   return check;
 }
 
+// Cycles in which a burst's write, or the write half of its read-modify-
+// write, reaches the envelope copies. The port rule fixes them only for a
+// burst inside one line that meets no other access. Whether a full entry of
+// the descriptor table counts as a whole line is not stated, so a full beat
+// there may arrive as either.
+bool Model::copy_arrival(const WriteBurst& burst, uint64_t* first, uint64_t* last) const {
+  constexpr uint32_t LineBytes = 32;
+  if (!burst.alone || burst.beats.empty() || burst.beats.size() != burst.length + 1) return false;
+  int channel = 0;
+  int bank = 0;
+  const uint32_t line = burst.beats.front().address / LineBytes;
+  const Region region = decode_memory(burst.beats.front().address, &channel, &bank);
+  if (region != RegionEnv && region != RegionDesc) return false;
+
+  uint64_t taken = 0;
+  uint32_t filled = 0;
+  bool full_beats = true;
+  for (size_t index = 0; index < burst.beats.size(); ++index) {
+    const WriteBeat& beat = burst.beats[index];
+    if (beat.address / LineBytes != line) return false;
+    if (decode_memory(beat.address, &channel, &bank) != region) return false;
+    taken = index == 0 ? std::max(burst.aw_cycle + 2, beat.w_cycle + 1)
+                       : std::max(taken + 1, beat.w_cycle + 1);
+    if (burst.size == 3) {
+      filled |= beat.strobe << ((beat.address & ~7u) % LineBytes);
+    } else {
+      full_beats = false;
+    }
+    full_beats &= beat.strobe == 0xff;
+  }
+
+  const bool whole_line = filled == 0xffffffffu;
+  *first = whole_line ? taken + 2 : taken + 5;
+  *last = *first;
+  if (region == RegionDesc && burst.beats.size() == 1 && full_beats) *first = taken + 2;
+  return true;
+}
+
 int Model::mem_ar(uint32_t address, unsigned length, unsigned size, unsigned burst) {
   const int handle = next_handle_++;
+  for (auto& [other, burst_entry] : write_bursts_) burst_entry.alone = false;
   ReadBurst& entry = read_bursts_[handle];
   entry.address = address & MemAddrMask;
   entry.length = length;

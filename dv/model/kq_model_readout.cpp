@@ -336,50 +336,67 @@ bool Model::readout_mapped(uint32_t address) const {
   return false;
 }
 
-// Returns false when the write is refused.
-bool Model::readout_write(uint32_t address, uint32_t data, RegResult* result) {
+// Locks and values, judged in the cycle the write reaches its register
+unsigned Model::readout_refusal(uint32_t address, uint32_t data) const {
   const uint32_t offset = address & 0xff;
-  auto refuse = [&](unsigned code) {
-    result->resp = RespSlverr;
-    log_event(SrcHostReg, code, address, time_at(cycle_ - LReg), time_);
-    return false;
-  };
+  if (address >= RegChannelBase && address < RegChannelBase + NumChannels * RegChannelSpan) {
+    return ErrNone;
+  }
+  if ((address & 0xff00) == RegMeasBase) return ErrNone;
+  const Input& state = inputs_[(address - RegReadoutBase) / RegReadoutSpan];
+  if (offset == RegRoStatus || offset == RegRoCmd) return ErrNone;
 
+  // settings, locked while a window is scheduled or open
+  if (state.window.active) return ErrRegLocked;
+  if (offset == RegRoDelay) {
+    return (data & 0xffff) < static_cast<uint32_t>(MinRoDelay) ? ErrRegValue : ErrNone;
+  }
+  if (offset < RegRoSetBase) return ErrNone;
+  switch ((offset - RegRoSetBase) % RegRoSetSpan) {
+    case RegRoRotation:
+    case RegRoThreshold:
+    case RegRoWeight:
+      return ErrNone;
+    case RegRoShift:
+      return (data & 0x1f) > MaxInputShift ? ErrRegValue : ErrNone;
+    default:
+      return (data & 0xf) > MaxFilterLength ? ErrRegValue : ErrNone;
+  }
+}
+
+void Model::readout_write(uint32_t address, uint32_t data) {
+  const uint32_t offset = address & 0xff;
   if (address >= RegChannelBase && address < RegChannelBase + NumChannels * RegChannelSpan) {
     const int channel = static_cast<int>((address - RegChannelBase) / RegChannelSpan);
     channels_[channel].rules[(offset - RegChRule) / 4] = data & RuleMask;
-    return true;
+    return;
   }
 
   if ((address & 0xff00) == RegMeasBase) {
     if (offset == RegMeasDefault) default_bits_ = data;
     if (offset == RegMeasStale) stale_count_ = 0;
     if (offset == RegMeasRejected) rejected_count_ = 0;
-    return true;
+    return;
   }
 
   const int input = static_cast<int>((address - RegReadoutBase) / RegReadoutSpan);
   Input& state = inputs_[input];
-  if (offset == RegRoStatus) return true;
-  if (offset == RegRoCmd) {
-    if (data & 1) readout_reset(input);
-    return true;
-  }
-
-  // settings, locked while a window is scheduled or open
-  if (state.window.active) return refuse(ErrRegLocked);
   switch (offset) {
+    case RegRoStatus:
+      return;
+    case RegRoCmd:
+      if (data & 1) readout_reset(input);
+      return;
     case RegRoMode:
       state.mode = data & 1;
       state.update = (data >> 1) & 1;
-      return true;
+      return;
     case RegRoDelay:
-      if ((data & 0xffff) < static_cast<uint32_t>(MinRoDelay)) return refuse(ErrRegValue);
       state.ro_delay = data & 0xffff;
-      return true;
+      return;
     case RegRoNcoFreq:
       state.nco_freq = data;
-      return true;
+      return;
     default:
       break;
   }
@@ -392,18 +409,15 @@ bool Model::readout_write(uint32_t address, uint32_t data, RegResult* result) {
       set.threshold = data;
       break;
     case RegRoShift:
-      if ((data & 0x1f) > MaxInputShift) return refuse(ErrRegValue);
       set.shift = data & ShiftMask;
       break;
     case RegRoWeight:
       set.weight = data & (WeightDepth - 1);
       break;
     default:
-      if ((data & 0xf) > MaxFilterLength) return refuse(ErrRegValue);
       set.charge = data & ChargeMask;
       break;
   }
-  return true;
 }
 
 void Model::readout_views(uint32_t views[4], uint32_t status[NumInputs]) const {
