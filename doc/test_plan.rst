@@ -84,6 +84,15 @@ log records with the model, and fails on any assertion of the bound checkers.
        ``top_ro_clear``, ``top_ro_locks``
      - Reflectometry and charge-sensing shots, full scale in and around a
        window, readout NCO clears, readout locks and the readout reset.
+   * - ``top_ro_lock_edges``
+     - Every readout setting written in the cycles around its lock, judged in
+       *C* + 1: the cycle before a window is scheduled and the cycle after it
+       closes are taken, its first and last cycle refused, with the REG_LOCKED
+       record and its time.
+   * - ``top_env_start_race``
+     - A partial descriptor write and a partial envelope write swept cycle by
+       cycle across a START. BRESP, the pulse samples and the MEM_LOCKED
+       record follow the cycle at which the write half reaches the copies.
    * - ``top_ro_deadline``, ``top_ro_arbiter``, ``top_ro_stale``,
        ``top_ro_feedback``, ``top_latency``
      - Results at and after the deadline, RDO collisions, stale results,
