@@ -84,6 +84,10 @@ log records with the model, and fails on any assertion of the bound checkers.
        ``top_ro_clear``, ``top_ro_locks``
      - Reflectometry and charge-sensing shots, full scale in and around a
        window, readout NCO clears, readout locks and the readout reset.
+   * - ``top_lock_edges``
+     - Skew, slew rate, mode and bank select and the envelope count written
+       in the last busy cycle of a drain (refused) and in the cycle the
+       channel is done (taken), judged in *C* + 1.
    * - ``top_ro_lock_edges``
      - Every readout setting written in the cycles around its lock, judged in
        *C* + 1: the cycle before a window is scheduled and the cycle after it
