@@ -799,9 +799,9 @@ MemCheck Model::mem_b(int handle, unsigned dut_resp) {
 
 // Cycles in which a burst's write, or the write half of its read-modify-
 // write, reaches the envelope copies. The port rule fixes them only for a
-// burst inside one line that meets no other access. Whether a full entry of
-// the descriptor table counts as a whole line is not stated, so a full beat
-// there may arrive as either.
+// burst inside one line that meets no other access. The line width of the
+// descriptor table is not stated, so a burst that fills 32 bytes of it may
+// arrive as a whole-line write or as a read-modify-write.
 bool Model::copy_arrival(const WriteBurst& burst, uint64_t* first, uint64_t* last) const {
   constexpr uint32_t LineBytes = 32;
   if (!burst.alone || burst.beats.empty() || burst.beats.size() != burst.length + 1) return false;
@@ -813,25 +813,18 @@ bool Model::copy_arrival(const WriteBurst& burst, uint64_t* first, uint64_t* las
 
   uint64_t taken = 0;
   uint32_t filled = 0;
-  bool full_beats = true;
   for (size_t index = 0; index < burst.beats.size(); ++index) {
     const WriteBeat& beat = burst.beats[index];
     if (beat.address / LineBytes != line) return false;
     if (decode_memory(beat.address, &channel, &bank) != region) return false;
     taken = index == 0 ? std::max(burst.aw_cycle + 2, beat.w_cycle + 1)
                        : std::max(taken + 1, beat.w_cycle + 1);
-    if (burst.size == 3) {
-      filled |= beat.strobe << ((beat.address & ~7u) % LineBytes);
-    } else {
-      full_beats = false;
-    }
-    full_beats &= beat.strobe == 0xff;
+    if (burst.size == 3) filled |= beat.strobe << ((beat.address & ~7u) % LineBytes);
   }
 
   const bool whole_line = filled == 0xffffffffu;
   *first = whole_line ? taken + 2 : taken + 5;
-  *last = *first;
-  if (region == RegionDesc && burst.beats.size() == 1 && full_beats) *first = taken + 2;
+  *last = region == RegionDesc ? taken + 5 : *first;
   return true;
 }
 
