@@ -194,11 +194,12 @@ Each figure below names the make target and test that measured it.
   rejected or cancelled RDO makes a capture record, and which of a cut and a
   readout reset logs an RDO hit by both. The model's choices are listed in the
   testbench's README and those cases are not compared.
-* The top-level model accepts a shift of -1 to +2 cycles for a coefficient
-  written during a pulse and then holds the design to the shift it shows. It
-  judges the readout-setting locks in the cycle the write takes effect, so the
-  edge cycle of those locks is not tested, and its log check accepts any order
-  among the oldest eight records, so the lane arbiter's order is not enforced.
+* The top-level model checks the log in the lane arbiter's order, except the
+  records of the memory port, of capture and of refused capture register
+  writes, whose event cycle it can only bound. Those may pass other records
+  within the oldest eight. A memory write that meets other accesses in the
+  memory port, or a lock change other than at the envelope copies, is still
+  judged by its response.
 * Capture drops are checked against a floor of 28 queued records, and WPTR and
   the idle status are compared with a settling allowance (16 cycles for WPTR,
   64 quiet cycles for idle).
@@ -206,5 +207,3 @@ Each figure below names the make target and test that measured it.
   It costs about 115,000 cells per channel.
 * The envelope memory tracks one open read-modify-write, so the memory port
   limits partial-line writes to one line every four cycles per target.
-* The model-only (loopback) build of the harness fails `random_cond` on 7 of
-  16 seeds on clip-counter reads. That build is not part of `make test`.
