@@ -350,3 +350,94 @@ are listed below.
        flop, so a DEFAULT write reaches the decisions one cycle after the
        register.
      - ``meas_unit``
+   * - RTL-11
+     - A partial write to the descriptor table whose read half reached the
+       copies before a START and whose write half came after it was still
+       written, up to two cycles after the first decode of the run had read
+       the old entry. The run mixed old and new descriptors while BRESP was
+       OKAY. The envelope memory let such write halves through in the same
+       way.
+     - high
+     - The copies judge the write half of a read-modify-write against the
+       envelope lock like any other write and drop it with SLVERR
+       (``MEM_LOCKED``). The specification gives the cycle rule from the
+       START and the AXI4 beats.
+     - ``env_engine`` (whole-line writes and write halves to both memories
+       swept cycle by cycle across a prime, all eight copies compared in
+       every cycle of the lock) and the bound checker of ``kq_env_mem``. No
+       top-level test places a write across a START yet.
+   * - RTL-12
+     - The specification said that coefficient writes take effect at once,
+       so no DAC cycle was given for a write during a pulse and the
+       top-level model accepted a shift of -1 to +2 cycles.
+     - low
+     - The specification gives the first DAC cycle per class (*C* + 12 for
+       the matrix and offsets, *C* + 10 for the FIR and *C* + 7 for the IIR at
+       skew 0). Every class already switched whole between two samples, so
+       the RTL is unchanged.
+     - ``cond_cond`` (coefficient sets changed at random cycles while
+       samples flow, each class checked in its own cycle) and
+       ``cond_ch_regs``. The top-level model still
+       accepts the shift.
+   * - RTL-13
+     - The channel index was a parameter, so the one channel netlist that
+       ``make synth`` links into all eight slots decoded a barrier on
+       channels 1 to 7 against the mask bit of channel 0, and every slot
+       held the responding envelope copy.
+     - high
+     - The index is a constant input of the channel (``channel_index``),
+       tied at ``kq_top`` and by the netlist link to each slot's number.
+       Every envelope copy is built as a responder and the channel masks the
+       response of all but copy 0. The strap needs no flop.
+     - ``fetch_decode``, ``issue_engine``, ``cond_channel``,
+       ``top_bar_masks``, ``top_bar_timeout``, ``top_random``,
+       ``top_random_ro``, ``top_latency``
+   * - RTL-14
+     - After reset, the AXI4-Lite BRESP, RRESP and RDATA and the AXI4 slave
+       BID, BRESP, RID, RDATA, RRESP and RLAST stayed unknown until their
+       first load, so a netlist started from unknown values failed the reset
+       check.
+     - medium
+     - These output flops are reset to OKAY, zero and LAST low. The barrier
+       and RDO payload flops of the issue engine and the barrier were already
+       reset and needed no change.
+     - ``top_reset_ports``, ``top_reset_traffic``, ``host_regs``,
+       ``host_mem_port``, ``top_random``. ``make gate`` has not run on a
+       netlist with these resets yet.
+   * - RTL-15
+     - A MODE write that entered host-update mode in cycles *S* - 2 to *S* - 1
+       of an accepted RDO was taken, because the lock saw only the busy window
+       from *S*. The RDO then ran into an invalid shot with no log record.
+     - medium
+     - The arbitration marks each accepted RDO on its input from *S* - 2 to
+       *S*, and MODE is locked while the mark or the busy window is set, so
+       the write is refused (``REG_LOCKED``) and the RDO runs normally.
+     - ``meas_update_lock`` (every write cycle from *S* - 6 to *W* + 2),
+       ``meas_unit``, the ``kq_rdo_arb`` proof
+   * - RTL-16
+     - The specification left four capture cases open: the numbering of
+       record tags, SI and SQ of a charge-sensing record, whether the invalid
+       write of a rejected or cancelled RDO makes a record, and which of a cut
+       and a readout reset logs an RDO hit by both. A charge-sensing result
+       carried the integrator sums of an earlier reflectometry window into its
+       capture record and into the statistics sums.
+     - medium
+     - A charge-sensing result carries zero sums. Sections 5.4 and 9.4 fix the
+       tag count per bit, the records made by ended and never-run RDOs, the
+       sums of an ended window and the first cancellation as the one that
+       logs.
+     - ``readout_exact`` (charge sums compared), ``readout_end`` (ended
+       windows), ``meas_unit`` (tags), ``top_rdo_cut``,
+       ``top_ro_reset_commit``, ``top_cap_cut``
+   * - RTL-17
+     - A channel that arrived at a barrier in the cycle its failed flag rose
+       still counted as present, so its group could be released in the same
+       cycle in which its members were told of the halted member. The issue
+       engine gives the halt priority, so the case did not show at the top
+       level.
+     - medium
+     - A member counts as present only while it is up, whether it is waiting
+       or has just arrived, so the group is released whole or stranded.
+     - ``issue_engine``, ``top_bar_masks``, ``top_bar_timeout`` and the
+       barrier proof, which still assumes that no channel arrives and halts
+       in the same cycle, so no run places the case itself.

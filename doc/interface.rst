@@ -25,6 +25,10 @@ Port                Dir    Width                 Description
 
 Lane 0 of a DAC or ADC port holds the earliest sample of the cycle.
 
+The response fields of the AXI4-Lite and AXI4 slave ports are reset with
+their valids. They read OKAY, with zero data and ID and RLAST low, until the
+first response.
+
 1.1 AXI4-Lite slave
 -------------------
 
@@ -365,8 +369,9 @@ Offset         Name          Access  Reset   Description
 0x50 + 0x20 s  CHARGE_s      RW      0       3:0 filter length k (0 to 8), 8 polarity, 31:16 dwell
 =============  ============  ======  ======  ======================================================
 
-A write that sets MODE bit 1 while the input is busy completes with SLVERR
-(``REG_LOCKED``). Values of *h* above 16 and *k* above 8 are refused
+MODE is also locked from cycle *S* - 2 of every accepted RDO on the input, so
+a write that would enter host-update mode under a committed RDO completes with
+SLVERR (``REG_LOCKED``) (specification section 7.5). Values of *h* above 16 and *k* above 8 are refused
 (``REG_VALUE``).
 
 3.8 Measurement (0x3000)
@@ -482,10 +487,12 @@ swap arm against an AXI4 write to that bank              a beat that reaches the
                                                          cycle *C* + L_REG of the arm is written
                                                          and the arm waits for it; a later beat
                                                          gets SLVERR
-START against an AXI4 write to the envelope memory       as for the swap arm, with the lock taken
-                                                         in cycle *C* + L_REG + 1 of the START and
-                                                         released one cycle after the last channel
-                                                         leaves busy
+START against an AXI4 envelope or descriptor write       a write, or the write half of a
+                                                         read-modify-write, that reaches the copies
+                                                         by cycle *C* + L_REG of the START lands in
+                                                         every copy, and a later one gets SLVERR
+                                                         and changes nothing while the lock is
+                                                         held (specification section 9.2)
 END in the cycle the arm completes                       the END takes the swap
 stop and a halt in one cycle                             the halt is recorded, the channel ends
                                                          HALTED
