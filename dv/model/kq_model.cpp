@@ -280,12 +280,10 @@ void Model::end_cycle(bool rst_n, unsigned trig) {
         state.count = 0;
       }
     } else if (state.count > 0) {
-      // A glitch is logged in the cycle the level returns. The cycle its
-      // record reaches the lane is not specified, so it may come one later.
+      // A glitch is logged in the cycle the level returns.
       if (state.count + 1 == width) cover("trigger_glitch_one_short");
       ++glitch_add_[trigger];
       log_event(SrcTrigger, ErrTriggerGlitch, static_cast<unsigned>(trigger));
-      log_events_.back().floating = true;
       state.count = 0;
     }
     state.sync2 = state.sync1;

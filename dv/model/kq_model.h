@@ -43,8 +43,6 @@ struct LogRecord {
   unsigned alt_code = 0;  // a second code that is also correct, 0 for none
   unsigned detail = 0;
   unsigned lane = 0;
-  bool floating = false;  // may reach its lane a cycle later than the model's
-  uint64_t queued = 0;    // cycle it entered the FIFO
 };
 
 // One result as handed to the outcome register

@@ -304,10 +304,6 @@ uint32_t Model::read_register(uint32_t address, bool log_probe, RegResult* resul
       const size_t held = log_count();
       switch (offset) {
         case RegLogStatus:
-          if (held > 0 && log_fifo_.back().floating && log_fifo_.back().queued == cycle_) {
-            result->alt_valid = true;
-            result->alt_data = static_cast<uint32_t>(held - 1);
-          }
           return static_cast<uint32_t>(held);
         case RegLogTimeLo:
         case RegLogTimeHi:
@@ -447,7 +443,6 @@ void Model::log_advance() {
     for (int step = 0; step < NumLogLanes; ++step) {
       const unsigned lane = (log_pointer_ + step) % NumLogLanes;
       if (log_slot_full_[lane]) {
-        log_slot_[lane].queued = cycle_;
         log_fifo_.push_back(log_slot_[lane]);
         cover_code("log_", log_slot_[lane].code);
         log_slot_full_[lane] = false;
@@ -486,7 +481,7 @@ std::string Model::log_resolve(uint64_t time, uint32_t info) {
   bool exact_ahead = false;
   for (size_t index = 0; index < depth; ++index) {
     const LogRecord& record = log_fifo_[index];
-    const bool bounded = record.time_low != record.time_high || record.floating;
+    const bool bounded = record.time_low != record.time_high;
     const bool code_ok = record.code == code || (record.alt_code != 0 && record.alt_code == code);
     if (record.source == source && code_ok && record.detail == detail &&
         time >= record.time_low && time <= record.time_high && (bounded || !exact_ahead)) {

@@ -205,9 +205,8 @@ Each figure below names the make target and test that measured it.
   testbench's README and those cases are not compared.
 * The top-level model checks the log in the lane arbiter's order, except the
   records of the memory port, of capture and of refused capture register
-  writes, whose event cycle it can only bound, and trigger glitch records,
-  which reach the log FIFO of the RTL one cycle after the model's. Those may
-  pass other records within the oldest eight. A memory write that meets other accesses in the
+  writes, whose event cycle it can only bound. Those may pass other records
+  within the oldest eight. A memory write that meets other accesses in the
   memory port, or a lock change other than at the envelope copies, is still
   judged by its response.
 * Capture drops are checked against a floor of 28 queued records, and WPTR and
