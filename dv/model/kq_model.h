@@ -288,6 +288,7 @@ class Model {
     DiscSet sets[NumDiscSets];
     uint32_t racc = 0;
     uint64_t reset_end = 0;  // first cycle out of readout reset
+    uint64_t mode_free_from = 0;  // MODE locked by an accepted RDO before this cycle
     Window window;
     int16_t adc[AdcLanes] = {};
     bool oor = false;

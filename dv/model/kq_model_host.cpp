@@ -144,7 +144,19 @@ void Model::judge_writes() {
     if (write.judged || write.effect_cycle != cycle_ + LReg - 1) continue;
     write.judged = true;
     write.refusal = write_refusal(write.address, write.data, write.strobe);
-    if (write.refusal != ErrNone) log_event(SrcHostReg, write.refusal, write.address);
+    if (write.refusal != ErrNone) {
+      log_event(SrcHostReg, write.refusal, write.address);
+      continue;
+    }
+
+    // The RDO arbitration sees MODE from the cycle it reaches its register.
+    const uint32_t offset = write.address & 0xff;
+    if (readout_mapped(write.address) && write.address >= RegReadoutBase &&
+        write.address < RegReadoutBase + NumInputs * RegReadoutSpan && offset == RegRoMode) {
+      Input& state = inputs_[(write.address - RegReadoutBase) / RegReadoutSpan];
+      state.mode = write.data & 1;
+      state.update = (write.data >> 1) & 1;
+    }
   }
 }
 
@@ -799,9 +811,7 @@ MemCheck Model::mem_b(int handle, unsigned dut_resp) {
 
 // Cycles in which a burst's write, or the write half of its read-modify-
 // write, reaches the envelope copies. The port rule fixes them only for a
-// burst inside one line that meets no other access. The line width of the
-// descriptor table is not stated, so a burst that fills 32 bytes of it may
-// arrive as a whole-line write or as a read-modify-write.
+// burst inside one 32-byte line that meets no other access.
 bool Model::copy_arrival(const WriteBurst& burst, uint64_t* first, uint64_t* last) const {
   constexpr uint32_t LineBytes = 32;
   if (!burst.alone || burst.beats.empty() || burst.beats.size() != burst.length + 1) return false;
@@ -822,9 +832,8 @@ bool Model::copy_arrival(const WriteBurst& burst, uint64_t* first, uint64_t* las
     if (burst.size == 3) filled |= beat.strobe << ((beat.address & ~7u) % LineBytes);
   }
 
-  const bool whole_line = filled == 0xffffffffu;
-  *first = whole_line ? taken + 2 : taken + 5;
-  *last = region == RegionDesc ? taken + 5 : *first;
+  *first = filled == 0xffffffffu ? taken + 2 : taken + 5;
+  *last = *first;
   return true;
 }
 

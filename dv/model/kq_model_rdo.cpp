@@ -115,6 +115,10 @@ void Model::rdo_arbitrate() {
       entry.code = ErrRdoUpdateMode;
     }
     if (owner) entry.tag = next_tag_++;
+    if (entry.code == ErrNone) {
+      Input& locked = inputs_[entry.input];
+      locked.mode_free_from = std::max(locked.mode_free_from, entry.start + 1);
+    }
     if (owner && entry.code == ErrNone) {
       const uint64_t last = entry.start + input.ro_delay + entry.window - 1;
       const uint64_t free_from =

@@ -346,8 +346,10 @@ unsigned Model::readout_refusal(uint32_t address, uint32_t data) const {
   const Input& state = inputs_[(address - RegReadoutBase) / RegReadoutSpan];
   if (offset == RegRoStatus || offset == RegRoCmd) return ErrNone;
 
-  // settings, locked while a window is scheduled or open
+  // settings, locked while a window is scheduled or open, and MODE from the
+  // arbitration of an accepted RDO
   if (state.window.active) return ErrRegLocked;
+  if (offset == RegRoMode && cycle_ < state.mode_free_from) return ErrRegLocked;
   if (offset == RegRoDelay) {
     return (data & 0xffff) < static_cast<uint32_t>(MinRoDelay) ? ErrRegValue : ErrNone;
   }
@@ -388,8 +390,6 @@ void Model::readout_write(uint32_t address, uint32_t data) {
       if (data & 1) readout_reset(input);
       return;
     case RegRoMode:
-      state.mode = data & 1;
-      state.update = (data >> 1) & 1;
       return;
     case RegRoDelay:
       state.ro_delay = data & 0xffff;
