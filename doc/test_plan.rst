@@ -99,9 +99,9 @@ log records with the model, and fails on any assertion of the bound checkers.
        channel is done (taken), judged in *C* + 1.
    * - ``top_ro_lock_edges``
      - Every readout setting written in the cycles around its lock, judged in
-       *C* + 1: the cycle before a window is scheduled and the cycle after it
-       closes are taken, its first and last cycle refused, with the REG_LOCKED
-       record and its time.
+       *C* + 1: the cycle before a window is scheduled (before *S* - 2 for
+       MODE) and the cycle after it closes are taken, its first and last
+       cycle refused, with the REG_LOCKED record and its time.
    * - ``top_env_start_race``
      - A partial descriptor write and a partial envelope write swept cycle by
        cycle across a START. BRESP, the pulse samples and the MEM_LOCKED
