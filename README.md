@@ -196,8 +196,6 @@ Each figure below names the make target and test that measured it.
   boundary (trigger edges, barrier release and failure flags) pass more than a
   short decode before their flops. Their timing after placement is not known,
   because no channel has been placed.
-* A partial write to the envelope descriptor table that straddles a START can
-  land up to two cycles after a decoder has read the old entry.
 * The specification leaves open the numbering of capture record tags, the SI
   and SQ fields of a charge-sensing record, whether the invalid write of a
   rejected or cancelled RDO makes a capture record, and which of a cut and a
@@ -206,7 +204,9 @@ Each figure below names the make target and test that measured it.
 * The top-level model checks the log in the lane arbiter's order, except the
   records of the memory port, of capture and of refused capture register
   writes, whose event cycle it can only bound. Those may pass other records
-  within the oldest eight. A memory write that meets other accesses in the
+  within the oldest eight. A trigger glitch record reaches the log FIFO of the
+  RTL one cycle later than the specification gives, which fails a LOG_STATUS
+  read in that cycle (`random_ro` seed 30, outside the listed seeds). A memory write that meets other accesses in the
   memory port, or a lock change other than at the envelope copies, is still
   judged by its response.
 * Capture drops are checked against a floor of 28 queued records, and WPTR and
