@@ -137,26 +137,30 @@ unsigned Model::write_refusal(uint32_t address, uint32_t data, unsigned strobe) 
   }
 }
 
-// Runs in C + 1 once the state of that cycle is settled, so a refusal is
-// logged with the time of the decision.
+// A write is judged in C + 1 and a refusal is logged with the time of the
+// decision. MODE and RO_DELAY change here, every other register in C + 3.
+void Model::judge_write(PendingWrite& write) {
+  write.judged = true;
+  write.refusal = write_refusal(write.address, write.data, write.strobe);
+  if (write.refusal != ErrNone) {
+    log_event(SrcHostReg, write.refusal, write.address);
+    return;
+  }
+
+  const uint32_t offset = write.address & 0xff;
+  if (readout_mapped(write.address) && write.address >= RegReadoutBase &&
+      write.address < RegReadoutBase + NumInputs * RegReadoutSpan &&
+      (offset == RegRoMode || offset == RegRoDelay)) {
+    readout_setting(inputs_[(write.address - RegReadoutBase) / RegReadoutSpan], offset,
+                    write.data);
+  }
+}
+
+// Writes left after the input registers, judged once the state of C + 1 is
+// settled
 void Model::judge_writes() {
   for (PendingWrite& write : pending_writes_) {
-    if (write.judged || write.effect_cycle != cycle_ + LReg - 1) continue;
-    write.judged = true;
-    write.refusal = write_refusal(write.address, write.data, write.strobe);
-    if (write.refusal != ErrNone) {
-      log_event(SrcHostReg, write.refusal, write.address);
-      continue;
-    }
-
-    // The RDO arbitration sees MODE from the cycle it reaches its register.
-    const uint32_t offset = write.address & 0xff;
-    if (readout_mapped(write.address) && write.address >= RegReadoutBase &&
-        write.address < RegReadoutBase + NumInputs * RegReadoutSpan && offset == RegRoMode) {
-      Input& state = inputs_[(write.address - RegReadoutBase) / RegReadoutSpan];
-      state.mode = write.data & 1;
-      state.update = (write.data >> 1) & 1;
-    }
+    if (!write.judged && write.effect_cycle == cycle_ + LReg - 1) judge_write(write);
   }
 }
 

@@ -216,9 +216,8 @@ void Model::apply_rules() {
 // End of a cycle, samples taken at the rising edge
 // =============================================================================
 
-void Model::readout_sample(int input, int lane, int16_t sample) {
-  Input& state = inputs_[input];
-  Window& window = state.window;
+void Model::readout_sample(Input& state, Window& window, int lane, int16_t sample) {
+  const int input = static_cast<int>(&state - inputs_.data());
   const uint64_t index = window.samples++;
   if (full_scale(sample)) {
     window.invalid = true;
@@ -294,10 +293,32 @@ void Model::readout_finish(int input) {
 
   cover(window.charge ? "ro_window_charge" : "ro_window_reflect");
   post_result(input, window.bit, window.tag, cycle_ + LResult - LDeliver, value, invalid,
-              window.unknown, !window.charge, window.sum_i, window.sum_q);
-  capture_result(input, window, cycle_ + LResult - LDeliver, value, invalid, CaptureExact);
+              window.unknown, true, window.sum_i, window.sum_q);
+  capture_result(input, window, cycle_ + LResult - LDeliver, value, invalid);
   shots_.push_back({input, window.bit, cycle_, cycle_ + LResult, value, invalid, false, false,
                     window.sum_i, window.sum_q, decision});
+  window.active = false;
+}
+
+// The ADC samples of one cycle into an open window
+void Model::readout_take(int input, Window& window) {
+  Input& state = inputs_[input];
+  if (state.oor) {
+    window.invalid = true;
+    cover("ro_oor_in_window");
+  }
+  for (int lane = 0; lane < AdcLanes; ++lane) readout_sample(state, window, lane, state.adc[lane]);
+}
+
+// A window ended by a cut or readout reset in E has taken the samples up to
+// E. Its result is invalid with value 0 and the partial sums.
+void Model::readout_finish_ended(int input) {
+  Window& window = inputs_[input].ending;
+  const uint64_t write_cycle = cycle_ + LResult - LDeliver;
+  post_result(input, window.bit, window.tag, write_cycle, false, true);
+  capture_result(input, window, write_cycle, false, true);
+  shots_.push_back({input, window.bit, cycle_, cycle_ + LResult, false, true, false, true,
+                    window.sum_i, window.sum_q, 0});
   window.active = false;
 }
 
@@ -306,13 +327,18 @@ void Model::readout_end() {
     Input& state = inputs_[input];
     Window& window = state.window;
     if (window.active && cycle_ >= window.open && cycle_ <= window.last) {
-      if (state.oor) {
-        window.invalid = true;
-        cover("ro_oor_in_window");
-      }
-      for (int lane = 0; lane < AdcLanes; ++lane) readout_sample(input, lane, state.adc[lane]);
-      capture_raw_cycle(input);
+      readout_take(input, window);
+      capture_raw_cycle(input, window, cycle_ == window.last);
       if (cycle_ == window.last) readout_finish(input);
+    }
+    Window& ending = state.ending;
+    if (ending.active && cycle_ == ending.end_at) {
+      const bool open = cycle_ >= ending.open && cycle_ <= ending.last;
+      if (open) {
+        readout_take(input, ending);
+        capture_raw_cycle(input, ending, true);
+      }
+      readout_finish_ended(input);
     }
     state.racc += 2 * state.nco_freq;
   }
@@ -321,6 +347,72 @@ void Model::readout_end() {
 // =============================================================================
 // Registers
 // =============================================================================
+
+// The input registers are judged right after the arbitration of C + 1, so
+// an RDO that starts in C + 2 is the first to see MODE and RO_DELAY.
+void Model::judge_readout_writes() {
+  for (PendingWrite& write : pending_writes_) {
+    if (write.judged || write.effect_cycle != cycle_ + LReg - 1 ||
+        write.address < RegReadoutBase ||
+        write.address >= RegReadoutBase + NumInputs * RegReadoutSpan ||
+        !readout_mapped(write.address)) {
+      continue;
+    }
+    judge_write(write);
+
+    const int input = static_cast<int>((write.address - RegReadoutBase) / RegReadoutSpan);
+    if (write.refusal == ErrRegLocked && (write.address & 0xff) == RegRoMode &&
+        !inputs_[input].window.active && !rdo_starting(input)) {
+      cover("ro_mode_locked_before_start");
+    }
+  }
+}
+
+// An RDO of the input, accepted by the arbitration, that starts in this cycle
+bool Model::rdo_starting(int input) const {
+  for (const RdoEntry& entry : rdo_entries_) {
+    if (static_cast<int>(entry.input) == input && entry.arbitrated && entry.owner &&
+        entry.code == ErrNone && entry.start == cycle_) {
+      return true;
+    }
+  }
+  return false;
+}
+
+void Model::readout_setting(Input& state, uint32_t offset, uint32_t data) {
+  switch (offset) {
+    case RegRoMode:
+      state.mode = data & 1;
+      state.update = (data >> 1) & 1;
+      return;
+    case RegRoDelay:
+      state.ro_delay = data & 0xffff;
+      return;
+    case RegRoNcoFreq:
+      state.nco_freq = data;
+      return;
+    default:
+      break;
+  }
+  DiscSet& set = state.sets[(offset - RegRoSetBase) / RegRoSetSpan];
+  switch ((offset - RegRoSetBase) % RegRoSetSpan) {
+    case RegRoRotation:
+      set.rotation = data;
+      break;
+    case RegRoThreshold:
+      set.threshold = data;
+      break;
+    case RegRoShift:
+      set.shift = data & ShiftMask;
+      break;
+    case RegRoWeight:
+      set.weight = data & (WeightDepth - 1);
+      break;
+    default:
+      set.charge = data & ChargeMask;
+      break;
+  }
+}
 
 bool Model::readout_mapped(uint32_t address) const {
   const uint32_t offset = address & 0xff;
@@ -343,12 +435,14 @@ unsigned Model::readout_refusal(uint32_t address, uint32_t data) const {
     return ErrNone;
   }
   if ((address & 0xff00) == RegMeasBase) return ErrNone;
-  const Input& state = inputs_[(address - RegReadoutBase) / RegReadoutSpan];
+  const int input = static_cast<int>((address - RegReadoutBase) / RegReadoutSpan);
+  const Input& state = inputs_[input];
   if (offset == RegRoStatus || offset == RegRoCmd) return ErrNone;
 
   // settings, locked while a window is scheduled or open, and MODE from the
-  // arbitration of an accepted RDO
-  if (state.window.active) return ErrRegLocked;
+  // arbitration of an accepted RDO. The judgement runs before the RDOs of the
+  // cycle start, so a window that starts here counts separately.
+  if (state.window.active || rdo_starting(input)) return ErrRegLocked;
   if (offset == RegRoMode && cycle_ < state.mode_free_from) return ErrRegLocked;
   if (offset == RegRoDelay) {
     return (data & 0xffff) < static_cast<uint32_t>(MinRoDelay) ? ErrRegValue : ErrNone;
@@ -382,41 +476,17 @@ void Model::readout_write(uint32_t address, uint32_t data) {
   }
 
   const int input = static_cast<int>((address - RegReadoutBase) / RegReadoutSpan);
-  Input& state = inputs_[input];
   switch (offset) {
-    case RegRoStatus:
-      return;
     case RegRoCmd:
       if (data & 1) readout_reset(input);
       return;
+    case RegRoStatus:
     case RegRoMode:
-      return;
     case RegRoDelay:
-      state.ro_delay = data & 0xffff;
-      return;
-    case RegRoNcoFreq:
-      state.nco_freq = data;
       return;
     default:
-      break;
-  }
-  DiscSet& set = state.sets[(offset - RegRoSetBase) / RegRoSetSpan];
-  switch ((offset - RegRoSetBase) % RegRoSetSpan) {
-    case RegRoRotation:
-      set.rotation = data;
-      break;
-    case RegRoThreshold:
-      set.threshold = data;
-      break;
-    case RegRoShift:
-      set.shift = data & ShiftMask;
-      break;
-    case RegRoWeight:
-      set.weight = data & (WeightDepth - 1);
-      break;
-    default:
-      set.charge = data & ChargeMask;
-      break;
+      readout_setting(inputs_[input], offset, data);
+      return;
   }
 }
 
