@@ -115,9 +115,6 @@ class Model {
   int32_t dac_i(int channel, int lane) const { return dac_i_[channel][lane]; }
   int32_t dac_q(int channel, int lane) const { return dac_q_[channel][lane]; }
 
-  // Settles the open readings of the conditioning timing against the DUT's
-  // DAC samples of the current cycle.
-  void match_outputs(const int16_t dut_i[NumChannels][Lanes], const int16_t dut_q[NumChannels][Lanes]);
   std::string chain_timing() const { return chain_.timing(); }
   bool irq() const { return irq_; }
 
@@ -294,6 +291,7 @@ class Model {
     DiscSet sets[NumDiscSets];
     uint32_t racc = 0;
     uint64_t reset_end = 0;  // first cycle out of readout reset
+    uint64_t mode_free_from = 0;  // MODE locked by an accepted RDO before this cycle
     Window window;
     Window ending;  // window that a cut or readout reset ends in this cycle
     int16_t adc[AdcLanes] = {};
@@ -373,6 +371,8 @@ class Model {
     uint32_t address;
     uint32_t data;
     unsigned strobe;
+    bool judged = false;
+    unsigned refusal = 0;  // code logged when the write reached its register
   };
 
   struct PendingRead {
@@ -396,6 +396,7 @@ class Model {
     unsigned burst;
     uint64_t aw_cycle;
     std::vector<WriteBeat> beats;
+    bool alone = true;  // met no other access in the memory port
   };
 
   struct ReadBurst {
@@ -421,6 +422,10 @@ class Model {
 
   void reset_state();
   void log_advance();
+  void judge_writes();
+  void judge_write(PendingWrite& write);
+  unsigned write_refusal(uint32_t address, uint32_t data, unsigned strobe) const;
+  unsigned readout_refusal(uint32_t address, uint32_t data) const;
   void apply_write(const PendingWrite& write);
   uint32_t read_register(uint32_t address, bool log_probe, RegResult* result);
   bool register_mapped(uint32_t address) const;
@@ -448,8 +453,9 @@ class Model {
   void rdo_cut(int channel);
   void readout_reset(int input);
   void readout_early_ends();
-  void readout_mode_locks();
-  unsigned readout_setting(Input& state, uint32_t offset, uint32_t data);
+  void judge_readout_writes();
+  bool rdo_starting(int input) const;
+  void readout_setting(Input& state, uint32_t offset, uint32_t data);
   void results_written();
   void end_window(int input, unsigned source, unsigned lane);
   void readout_sample(Input& state, Window& window, int lane, int16_t sample);
@@ -459,7 +465,7 @@ class Model {
   void deliver_results();
   void decide(int channel);
   void apply_rules();
-  bool readout_write(uint32_t address, uint32_t data, RegResult* result);
+  void readout_write(uint32_t address, uint32_t data);
   uint32_t readout_read(uint32_t address, RegResult* result);
   void readout_views(uint32_t views[4], uint32_t status[NumInputs]) const;
   bool readout_mapped(uint32_t address) const;
@@ -469,7 +475,7 @@ class Model {
   uint32_t unknown_bits() const;
   void compute_outputs();
   void condition(int channel);
-  void output_samples(size_t reading, int channel, int32_t i[Lanes], int32_t q[Lanes]) const;
+  void output_samples(int channel, int32_t i[Lanes], int32_t q[Lanes]) const;
   void record_locks();
   uint32_t status_word(int channel) const;
   uint32_t summary_word() const;
@@ -496,6 +502,7 @@ class Model {
   unsigned lock_mask_now() const;
   void log_refusal(uint32_t address, uint64_t from);
   int lock_over(unsigned bit, uint64_t from, uint64_t to) const;
+  bool copy_arrival(const WriteBurst& burst, uint64_t* first, uint64_t* last) const;
   uint64_t memory_word(uint32_t address) const;
   uint64_t merge_word(uint32_t address, uint64_t old_word, uint64_t data, unsigned strobe) const;
   void store_word(uint32_t address, uint64_t word);
@@ -575,7 +582,6 @@ class Model {
 
   std::vector<RdoEntry> rdo_entries_;
   std::array<std::vector<BusySpan>, NumInputs> busy_spans_;
-  std::map<uint64_t, unsigned> setting_codes_;  // readout settings judged in C + 1, by effect cycle
   // Bytes of each memory word that hold a value the model knows. Memories
   // are not reset, so every word starts unknown.
   std::vector<uint8_t> known_;

@@ -47,7 +47,6 @@ void Model::readout_reset_state() {
   }
   rdo_entries_.clear();
   for (auto& spans : busy_spans_) spans.clear();
-  setting_codes_.clear();
 }
 
 void Model::adc_input(int input, int16_t lane0, int16_t lane1, bool oor) {
@@ -349,58 +348,49 @@ void Model::readout_end() {
 // Registers
 // =============================================================================
 
-// The settings of an input are judged in C + 1, after that cycle's
-// arbitration, so an RDO that starts in C + 2 is the first to see MODE and
-// RO_DELAY. They are locked while the window is scheduled or open, and MODE
-// also from S - 2 of every accepted RDO, cancelled ones included.
-void Model::readout_mode_locks() {
-  for (const PendingWrite& write : pending_writes_) {
-    const uint32_t offset = write.address & 0xff;
-    if (write.effect_cycle != cycle_ + LReg - 1 || write.strobe != 0xf ||
+// The input registers are judged right after the arbitration of C + 1, so
+// an RDO that starts in C + 2 is the first to see MODE and RO_DELAY.
+void Model::judge_readout_writes() {
+  for (PendingWrite& write : pending_writes_) {
+    if (write.judged || write.effect_cycle != cycle_ + LReg - 1 ||
         write.address < RegReadoutBase ||
-        write.address >= RegReadoutBase + NumInputs * RegReadoutSpan || offset == RegRoStatus ||
-        offset == RegRoCmd || !readout_mapped(write.address)) {
+        write.address >= RegReadoutBase + NumInputs * RegReadoutSpan ||
+        !readout_mapped(write.address)) {
       continue;
     }
+    judge_write(write);
+
     const int input = static_cast<int>((write.address - RegReadoutBase) / RegReadoutSpan);
-    Input& state = inputs_[input];
-    bool committed = false;
-    bool starting = false;
-    for (const RdoEntry& entry : rdo_entries_) {
-      if (static_cast<int>(entry.input) == input && entry.arbitrated && entry.owner &&
-          entry.code == ErrNone) {
-        committed = true;
-        starting |= entry.start == cycle_;
-      }
-    }
-    if (offset == RegRoMode && committed && !starting && !state.window.active) {
+    if (write.refusal == ErrRegLocked && (write.address & 0xff) == RegRoMode &&
+        !inputs_[input].window.active && !rdo_starting(input)) {
       cover("ro_mode_locked_before_start");
     }
-    // MODE and RO_DELAY change here, the other settings in C + 3.
-    unsigned code = ErrNone;
-    if (state.window.active || starting || (offset == RegRoMode && committed)) {
-      code = ErrRegLocked;
-    } else if (offset == RegRoMode || offset == RegRoDelay) {
-      code = readout_setting(state, offset, write.data);
-    }
-    setting_codes_[write.effect_cycle] = code;
   }
 }
 
-// Returns ErrRegValue for a value out of range, which changes nothing.
-unsigned Model::readout_setting(Input& state, uint32_t offset, uint32_t data) {
+// An RDO of the input, accepted by the arbitration, that starts in this cycle
+bool Model::rdo_starting(int input) const {
+  for (const RdoEntry& entry : rdo_entries_) {
+    if (static_cast<int>(entry.input) == input && entry.arbitrated && entry.owner &&
+        entry.code == ErrNone && entry.start == cycle_) {
+      return true;
+    }
+  }
+  return false;
+}
+
+void Model::readout_setting(Input& state, uint32_t offset, uint32_t data) {
   switch (offset) {
     case RegRoMode:
       state.mode = data & 1;
       state.update = (data >> 1) & 1;
-      return ErrNone;
+      return;
     case RegRoDelay:
-      if ((data & 0xffff) < static_cast<uint32_t>(MinRoDelay)) return ErrRegValue;
       state.ro_delay = data & 0xffff;
-      return ErrNone;
+      return;
     case RegRoNcoFreq:
       state.nco_freq = data;
-      return ErrNone;
+      return;
     default:
       break;
   }
@@ -413,18 +403,15 @@ unsigned Model::readout_setting(Input& state, uint32_t offset, uint32_t data) {
       set.threshold = data;
       break;
     case RegRoShift:
-      if ((data & 0x1f) > MaxInputShift) return ErrRegValue;
       set.shift = data & ShiftMask;
       break;
     case RegRoWeight:
       set.weight = data & (WeightDepth - 1);
       break;
     default:
-      if ((data & 0xf) > MaxFilterLength) return ErrRegValue;
       set.charge = data & ChargeMask;
       break;
   }
-  return ErrNone;
 }
 
 bool Model::readout_mapped(uint32_t address) const {
@@ -441,47 +428,66 @@ bool Model::readout_mapped(uint32_t address) const {
   return false;
 }
 
-// Returns false when the write is refused.
-bool Model::readout_write(uint32_t address, uint32_t data, RegResult* result) {
+// Locks and values, judged in the cycle the write reaches its register
+unsigned Model::readout_refusal(uint32_t address, uint32_t data) const {
   const uint32_t offset = address & 0xff;
-  auto refuse = [&](unsigned code) {
-    result->resp = RespSlverr;
-    log_event(SrcHostReg, code, address, time_at(cycle_ - LReg), time_);
-    return false;
-  };
+  if (address >= RegChannelBase && address < RegChannelBase + NumChannels * RegChannelSpan) {
+    return ErrNone;
+  }
+  if ((address & 0xff00) == RegMeasBase) return ErrNone;
+  const int input = static_cast<int>((address - RegReadoutBase) / RegReadoutSpan);
+  const Input& state = inputs_[input];
+  if (offset == RegRoStatus || offset == RegRoCmd) return ErrNone;
 
+  // settings, locked while a window is scheduled or open, and MODE from the
+  // arbitration of an accepted RDO. The judgement runs before the RDOs of the
+  // cycle start, so a window that starts here counts separately.
+  if (state.window.active || rdo_starting(input)) return ErrRegLocked;
+  if (offset == RegRoMode && cycle_ < state.mode_free_from) return ErrRegLocked;
+  if (offset == RegRoDelay) {
+    return (data & 0xffff) < static_cast<uint32_t>(MinRoDelay) ? ErrRegValue : ErrNone;
+  }
+  if (offset < RegRoSetBase) return ErrNone;
+  switch ((offset - RegRoSetBase) % RegRoSetSpan) {
+    case RegRoRotation:
+    case RegRoThreshold:
+    case RegRoWeight:
+      return ErrNone;
+    case RegRoShift:
+      return (data & 0x1f) > MaxInputShift ? ErrRegValue : ErrNone;
+    default:
+      return (data & 0xf) > MaxFilterLength ? ErrRegValue : ErrNone;
+  }
+}
+
+void Model::readout_write(uint32_t address, uint32_t data) {
+  const uint32_t offset = address & 0xff;
   if (address >= RegChannelBase && address < RegChannelBase + NumChannels * RegChannelSpan) {
     const int channel = static_cast<int>((address - RegChannelBase) / RegChannelSpan);
     channels_[channel].rules[(offset - RegChRule) / 4] = data & RuleMask;
-    return true;
+    return;
   }
 
   if ((address & 0xff00) == RegMeasBase) {
     if (offset == RegMeasDefault) default_bits_ = data;
     if (offset == RegMeasStale) stale_count_ = 0;
     if (offset == RegMeasRejected) rejected_count_ = 0;
-    return true;
+    return;
   }
 
   const int input = static_cast<int>((address - RegReadoutBase) / RegReadoutSpan);
-  if (offset == RegRoStatus) return true;
-  if (offset == RegRoCmd) {
-    if (data & 1) readout_reset(input);
-    return true;
+  switch (offset) {
+    case RegRoCmd:
+      if (data & 1) readout_reset(input);
+      return;
+    case RegRoStatus:
+    case RegRoMode:
+    case RegRoDelay:
+      return;
+    default:
+      readout_setting(inputs_[input], offset, data);
+      return;
   }
-
-  // settings, judged and applied when they reached their registers
-  const auto judged = setting_codes_.find(cycle_);
-  if (judged == setting_codes_.end()) {
-    errors_.push_back("readout setting write at " + std::to_string(address) + " was never judged");
-    return false;
-  }
-  unsigned code = judged->second;
-  setting_codes_.erase(judged);
-  if (code == ErrNone && offset != RegRoMode && offset != RegRoDelay) {
-    code = readout_setting(inputs_[input], offset, data);
-  }
-  return code == ErrNone ? true : refuse(code);
 }
 
 void Model::readout_views(uint32_t views[4], uint32_t status[NumInputs]) const {
