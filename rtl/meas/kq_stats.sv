@@ -5,7 +5,8 @@
 module kq_stats
   import kq_pkg::*;
 #(
-    parameter int CountWidth = RegDataWidth
+    parameter int CountWidth     = RegDataWidth,
+    parameter int NumCountedBits = NumResultBits
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,10 +23,12 @@ module kq_stats
   localparam int PairIdWidth = $clog2(NumCorrelators);
   localparam int HalfWidth = RegDataWidth;
   localparam int AddendHighWidth = SumWidth - HalfWidth;
+  localparam int CountedIdWidth = $clog2(NumCountedBits);
 
   typedef logic [CountWidth-1:0] count_t;
   typedef logic [HalfWidth-1:0] half_t;
   typedef logic [AddendHighWidth-1:0] addend_high_t;
+  typedef logic [CountedIdWidth-1:0] counted_id_t;
   typedef logic [NumSums-1:0][SumWidth-1:0] sums_t;
 
   typedef struct packed {
@@ -52,6 +55,17 @@ module kq_stats
   end
   if (SumWidth <= HalfWidth || SumWidth > 2 * HalfWidth) begin : g_sum_width_check
     $error("kq_stats: result sums of %0d bits do not split into two halves", SumWidth);
+  end
+
+  // Fewer counted bits are for reduced layout builds only. Results on the
+  // bits above are dropped, and a SELECT of them reads a lower bit.
+  if (NumCountedBits < 2 || NumCountedBits > NumResultBits ||
+      (NumCountedBits & (NumCountedBits - 1)) != 0) begin : g_counted_bits_check
+    $error(
+        "kq_stats: %0d counted bits is not a power of two from 2 to %0d",
+        NumCountedBits,
+        NumResultBits
+    );
   end
 
   // ===========================================================================
@@ -265,19 +279,19 @@ module kq_stats
   // Counters per bit
   // ===========================================================================
 
-  count_t shots   [NumResultBits];
-  count_t ones    [NumResultBits];
-  count_t invalids[NumResultBits];
+  count_t shots   [NumCountedBits];
+  count_t ones    [NumCountedBits];
+  count_t invalids[NumCountedBits];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int b = 0; b < NumResultBits; b++) begin
+      for (int b = 0; b < NumCountedBits; b++) begin
         shots[b]    <= '0;
         ones[b]     <= '0;
         invalids[b] <= '0;
       end
     end else begin
-      for (int b = 0; b < NumResultBits; b++) begin
+      for (int b = 0; b < NumCountedBits; b++) begin
         shots[b] <= count_up(shots[b], clear, delivered[b]);
         ones[b] <= count_up(ones[b], clear, delivered[b] && usable[b] && bit_value[b]);
         invalids[b] <= count_up(invalids[b], clear, delivered[b] && bit_invalid[b]);
@@ -293,28 +307,29 @@ module kq_stats
   // cycle and passes its carry on, and the high half adds it one cycle later.
   // A high half that saturates forces the low half in the same cycle, so a
   // shot of the next cycle on the same bit starts from the saturated value.
-  half_t                             sum_low      [NumResultBits] [NumSums];
-  half_t                             sum_high     [NumResultBits] [NumSums];
+  half_t                             sum_low      [NumCountedBits] [NumSums];
+  half_t                             sum_high     [NumCountedBits] [NumSums];
 
   logic         [     NumInputs-1:0] high_pending;
-  logic         [ResultBitWidth-1:0] high_bit     [    NumInputs];
-  addend_high_t                      high_addend  [    NumInputs] [NumSums];
-  logic         [       NumSums-1:0] high_carry   [    NumInputs];
+  logic         [ResultBitWidth-1:0] high_bit     [     NumInputs];
+  addend_high_t                      high_addend  [     NumInputs] [NumSums];
+  logic         [       NumSums-1:0] high_carry   [     NumInputs];
 
-  high_result_t                      high_result  [    NumInputs] [NumSums];
-  logic         [       NumSums-1:0] saturate_up  [NumResultBits];
-  logic         [       NumSums-1:0] saturate_down[NumResultBits];
-  half_t                             low_next     [    NumInputs] [NumSums];
-  logic         [       NumSums-1:0] carry_next   [    NumInputs];
+  high_result_t                      high_result  [     NumInputs] [NumSums];
+  logic         [       NumSums-1:0] saturate_up  [NumCountedBits];
+  logic         [       NumSums-1:0] saturate_down[NumCountedBits];
+  half_t                             low_next     [     NumInputs] [NumSums];
+  logic         [       NumSums-1:0] carry_next   [     NumInputs];
 
   // high half
   always_comb begin
     for (int i = 0; i < NumInputs; i++) begin
       for (int q = 0; q < NumSums; q++) begin
-        high_result[i][q] = add_high(sum_high[high_bit[i]][q], high_addend[i][q], high_carry[i][q]);
+        high_result[i][q] =
+            add_high(sum_high[counted(high_bit[i])][q], high_addend[i][q], high_carry[i][q]);
       end
     end
-    for (int b = 0; b < NumResultBits; b++) begin
+    for (int b = 0; b < NumCountedBits; b++) begin
       saturate_up[b]   = '0;
       saturate_down[b] = '0;
       for (int i = 0; i < NumInputs; i++) begin
@@ -336,11 +351,11 @@ module kq_stats
         logic  [HalfWidth:0] low_sum;
 
         addend_low = addend[i][q][HalfWidth-1:0];
-        low_sum = {1'b0, sum_low[add_bit[i]][q]} + {1'b0, addend_low};
-        if (clear || saturate_down[add_bit[i]][q]) begin
+        low_sum = {1'b0, sum_low[counted(add_bit[i])][q]} + {1'b0, addend_low};
+        if (clear || saturate_down[counted(add_bit[i])][q]) begin
           low_next[i][q]   = addend_low;
           carry_next[i][q] = 1'b0;
-        end else if (saturate_up[add_bit[i]][q]) begin
+        end else if (saturate_up[counted(add_bit[i])][q]) begin
           low_next[i][q]   = addend_low - 1'b1;
           carry_next[i][q] = |addend_low;
         end else begin
@@ -375,14 +390,14 @@ module kq_stats
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int b = 0; b < NumResultBits; b++) begin
+      for (int b = 0; b < NumCountedBits; b++) begin
         for (int q = 0; q < NumSums; q++) begin
           sum_low[b][q]  <= '0;
           sum_high[b][q] <= '0;
         end
       end
     end else begin
-      for (int b = 0; b < NumResultBits; b++) begin
+      for (int b = 0; b < NumCountedBits; b++) begin
         for (int q = 0; q < NumSums; q++) begin
           if (clear) begin
             sum_low[b][q]  <= '0;
@@ -458,13 +473,13 @@ module kq_stats
         staged_addend[q] <= '0;
       end
     end else if (snapshot_take) begin
-      snapshot_shots    <= shots[select];
-      snapshot_ones     <= ones[select];
-      snapshot_invalids <= invalids[select];
+      snapshot_shots    <= shots[counted(select)];
+      snapshot_ones     <= ones[counted(select)];
+      snapshot_invalids <= invalids[counted(select)];
       staged_carry      <= '0;
       for (int q = 0; q < NumSums; q++) begin
-        staged_low[q]    <= sum_low[select][q];
-        staged_high[q]   <= sum_high[select][q];
+        staged_low[q]    <= sum_low[counted(select)][q];
+        staged_high[q]   <= sum_high[counted(select)][q];
         staged_addend[q] <= '0;
       end
       for (int i = 0; i < NumInputs; i++) begin
@@ -626,6 +641,10 @@ module kq_stats
   // ===========================================================================
   // Functions
   // ===========================================================================
+
+  function automatic counted_id_t counted(logic [ResultBitWidth-1:0] result_bit);
+    return result_bit[CountedIdWidth-1:0];
+  endfunction
 
   function automatic count_t count_up(count_t count, logic restart, logic increment);
     if (restart) begin
