@@ -41,6 +41,15 @@ else ifeq ($(KQ_TOP),kq_top)
     export SYNTH_KEEP_MODULES = $(foreach c,0 1 2 3 4 5 6 7,kq_channel$$kq_top.g_channel[$(c)].u_channel) \
                                 $(KQ_TOP_KEEP)
   endif
+else ifneq ($(filter kq_iir_syn kq_stats_syn,$(KQ_TOP)),)
+  # Reduced builds of units over the size of a layout unit, each in a wrapper
+  # with flat ports (see the layout units below).
+  export DESIGN_NAME        = $(KQ_TOP)
+  KQ_EXTRA_FILES            = $(KQ_SYN_DIR)/$(KQ_TOP).sv
+  KQ_UNIT                   = 1
+  ifeq ($(KQ_TOP),kq_stats_syn)
+    export VERILOG_TOP_PARAMS = NumCountedBits $(KQ_STATS_COUNTED_BITS)
+  endif
 else
   # Any other module is built flat on its own, for layout or a quick count.
   # A unit with interface ports is cut from the hierarchical netlist instead.
@@ -123,6 +132,11 @@ export PLACE_DENSITY    ?= 0.55
 export HOLD_SLACK_MARGIN  = 10
 export SETUP_SLACK_MARGIN = 20
 
+# Hold repair after clock tree synthesis and global routing may add as many
+# buffers as it needs.
+export PRE_CTS_TCL          = $(KQ_SYN_DIR)/pnr_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(KQ_SYN_DIR)/pnr_repair.tcl
+
 # =============================================================================
 # Layout units
 # =============================================================================
@@ -130,11 +144,12 @@ export SETUP_SLACK_MARGIN = 20
 # Every unit is laid out on its own and must stay under 40,000 cells. Units
 # with flat ports are synthesized from the RTL. Units with interface ports are
 # cut from the netlists of make synth, under the name of their module.
-KQ_PNR_RTL_UNITS     = kq_sincos kq_qmc kq_fir_leaf kq_iir kq_skew \
-                       kq_ro_nco kq_ddc kq_integrator kq_discriminator kq_charge_sense
-KQ_PNR_CHANNEL_UNITS = kq_prog_fetch kq_decode kq_issue kq_nco kq_ch_regs
+KQ_PNR_RTL_UNITS     = kq_sincos kq_qmc kq_fir_leaf kq_iir_syn kq_skew \
+                       kq_ro_nco kq_ddc kq_integrator kq_discriminator kq_charge_sense \
+                       kq_stats_syn
+KQ_PNR_CHANNEL_UNITS = kq_prog_fetch kq_decode kq_issue kq_nco kq_env_mem kq_ch_regs
 KQ_PNR_TOP_UNITS     = kq_host_regs kq_reg_xbar kq_mem_port kq_errlog kq_timebase \
-                       kq_trigger kq_barrier kq_meas kq_capture
+                       kq_trigger kq_barrier kq_env_host kq_meas kq_capture
 
 # Units over the limit, with their synthesized cell counts:
 #   kq_cond (358,694) is split into kq_qmc, kq_fir_leaf (eight per channel,
@@ -147,6 +162,8 @@ KQ_PNR_TOP_UNITS     = kq_host_regs kq_reg_xbar kq_mem_port kq_errlog kq_timebas
 #   that shrinks them.
 #   The window registers of kq_fir and the glue of kq_cond stay with no
 #   layout of their own.
+
+KQ_STATS_COUNTED_BITS ?= 8
 
 # The release list. kq_sincos, a part of kq_nco, is kept as the quick check of
 # the flow.
