@@ -13,6 +13,8 @@ CORNERS = ("WC", "BC")
 GROUP_RE = re.compile(r"^(\S+)\s+(-?\d+(?:\.\d+)?)\s*$")
 HEADER_RE = re.compile(r"^(Group\s+Slack|-+|\s*)$")
 UNROUTED_RE = re.compile(r"^unrouted nets (\d+)\s*$", re.M)
+WALL_RE = re.compile(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): ([\d:.]+)")
+PEAK_RE = re.compile(r"Maximum resident set size \(kbytes\): (\d+)")
 
 
 class ReportError(Exception):
@@ -49,6 +51,18 @@ def slack(path):
     return min(groups)
 
 
+def run_cost(path):
+    text = read_text(path)
+    wall = WALL_RE.search(text)
+    peak = PEAK_RE.search(text)
+    if not wall or not peak:
+        raise ReportError(f"no wall time or peak memory in {path}")
+    seconds = 0.0
+    for field in wall.group(1).split(":"):
+        seconds = seconds * 60 + float(field)
+    return seconds, int(peak.group(1)) / 1024 / 1024
+
+
 # =============================================================================
 # One unit
 # =============================================================================
@@ -71,6 +85,12 @@ def read_unit(work):
     if not match:
         raise ReportError(f"no unrouted count in {reports / 'kq_unrouted.rpt'}")
     row["unrouted"] = int(match.group(1))
+
+    # flow and the corner run, timed apart
+    flow_time, flow_peak = run_cost(work / "time.txt")
+    corner_time, corner_peak = run_cost(work / "corners_time.txt")
+    row["minutes"] = (flow_time + corner_time) / 60
+    row["peak"] = max(flow_peak, corner_peak)
     return row
 
 
@@ -98,15 +118,18 @@ def main():
             failed = True
 
     if rows:
-        print("Layout per unit (area in um2, slack in ps, routed parasitics)")
+        print("Layout per unit (area in um2, slack in ps on routed parasitics, "
+              "time in minutes, peak memory in GB)")
         print(f"{'unit':<18} {'cells':>8} {'macros':>6} {'area':>10} {'setup WC':>9} "
-              f"{'hold WC':>8} {'setup BC':>9} {'hold BC':>8} {'unrouted':>8} {'DRC':>5}  result")
+              f"{'hold WC':>8} {'setup BC':>9} {'hold BC':>8} {'unrouted':>8} {'DRC':>5} "
+              f"{'time':>6} {'peak':>5}  result")
         for row in rows:
             verdict = "PASS" if passed(row) else "FAIL"
             failed = failed or verdict == "FAIL"
             print(f"{row['unit']:<18} {row['cells']:>8} {row['macros']:>6} {row['area']:>10.1f} "
                   f"{row['setup WC']:>9.1f} {row['hold WC']:>8.1f} {row['setup BC']:>9.1f} "
-                  f"{row['hold BC']:>8.1f} {row['unrouted']:>8} {row['drc']:>5}  {verdict}")
+                  f"{row['hold BC']:>8.1f} {row['unrouted']:>8} {row['drc']:>5} "
+                  f"{row['minutes']:>6.1f} {row['peak']:>5.1f}  {verdict}")
 
     print(f"{'FAIL' if failed else 'PASS'} pnr: {len(rows)} of {len(args.units)} units reported")
     return 1 if failed else 0

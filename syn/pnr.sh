@@ -97,10 +97,16 @@ for unit in $units; do
 
   # The flow reports one corner only, so both are timed again on the final
   # parasitics.
-  make --no-print-directory -C "$work" -f "$flow/Makefile" \
+  /usr/bin/time -v -o "$work/corners_time.txt" \
+    make --no-print-directory -C "$work" -f "$flow/Makefile" \
     DESIGN_CONFIG="$root/syn/config.mk" KQ_TOP="$unit" WORK_HOME="$work" "${source_args[@]}" \
     RUN_SCRIPT="$root/syn/pnr_corners.tcl" RUN_LOG_NAME_STEM=kq_corners run \
     >"$work/corners.log" 2>&1
+  if [ $? -ne 0 ]; then
+    grep -E '\[ERROR|Error:' "$work/corners.log" | head -20
+    echo "FAIL pnr: $unit corner timing stopped, see $work/corners.log"
+    status=1
+  fi
 done
 
 # =============================================================================
