@@ -152,16 +152,20 @@ KQ_PNR_TOP_UNITS     = kq_host_regs kq_reg_xbar kq_mem_port kq_errlog kq_timebas
                        kq_trigger kq_barrier kq_env_host kq_meas kq_capture
 
 # Units over the limit, with their synthesized cell counts:
-#   kq_cond (358,694) is split into kq_qmc, kq_fir_leaf (eight per channel,
+#   kq_cond (414,173) is split into kq_qmc, kq_fir_leaf (eight per channel,
 #   35,316 cells each), kq_iir and kq_skew, each synthesized from the RTL.
-#   kq_ro_demod (80,270) is split into kq_ro_nco, kq_ddc, kq_integrator,
+#   kq_iir (115,538) is laid out as kq_iir_syn, with the feed-forward gains
+#   held at one so that their multipliers drop out. Both state loops, the
+#   one path with a multiply and an add chain in a cycle, stay in full.
+#   kq_ro_demod (80,202) is split into kq_ro_nco, kq_ddc, kq_integrator,
 #   kq_discriminator and kq_charge_sense, each synthesized from the RTL.
 #   Its register block and weight memory have interface ports and no layout.
-#   kq_env (43,054), kq_env_mem (72,129) and kq_stats (77,933) are not laid
-#   out. They have no submodule with flat ports to split off and no parameter
-#   that shrinks them.
-#   The window registers of kq_fir and the glue of kq_cond stay with no
-#   layout of their own.
+#   kq_stats (79,496) is laid out as kq_stats_syn, with counters and sums for
+#   the lower KQ_STATS_COUNTED_BITS result bits only (34,416 cells at 8).
+#   kq_env (42,589) is not laid out. It has no submodule with flat ports to
+#   split off and no parameter that shrinks it.
+#   The window registers of kq_fir and the glue of kq_cond and kq_ro_demod
+#   stay with no layout of their own.
 
 KQ_STATS_COUNTED_BITS ?= 8
 

@@ -78,6 +78,60 @@ testbench.
 | `sw/` | register header for software and its check |
 | `scripts/` | lint, elaboration, test runner, coverage, proofs, mutants, report readers, sine table generator |
 
+### Place and route
+
+`make pnr` lays out every unit of `KQ_PNR_UNITS` in `syn/config.mk` on its
+own with the OpenROAD flow scripts for ASAP7, all from that config and
+`syn/constraint.sdc`. The clock is 3.125 ns, every port has a maximum and a
+minimum delay, and the fakeram and fakeregfile macros are placed with a 2 um
+halo. A unit passes when every net is routed, detailed routing leaves no DRC
+violation, and no setup or hold slack is negative at the WC or BC corner on
+the parasitics extracted from the routed unit. `scripts/pnr_report.py` prints
+one row per unit and fails when a report is missing.
+
+Units with flat ports are synthesized from the RTL. Units with interface
+ports are cut from the netlists of `make synth`, the channel units from the
+channel netlist and the shared units from the top-level netlist.
+
+The minimum input delay of 0 refers to the ideal clock, as if the driving
+flop of the neighbouring unit had no clock tree. Once a unit has its own
+tree, an input that reaches a flop or macro through a short path fails hold
+by up to the insertion delay of that tree plus the hold time of the flop or
+macro. These paths are closed with hold buffers, and `syn/pnr_repair.tcl`
+lifts the flow's limit of buffers to 20 % of the instances, which `kq_skew`
+exceeds (1,486 hold buffers, which added 14.7 % to its area).
+
+Units over 40,000 cells are split or reduced as listed below.
+
+| Unit | Cells | Layout |
+|---|---|---|
+| `kq_cond` | 414,173 | split into `kq_qmc`, `kq_fir_leaf` (eight per channel), `kq_iir` and `kq_skew` |
+| `kq_iir` | 115,538 | `kq_iir_syn`, with every feed-forward gain held at one so that its multipliers drop out, and both state loops in full |
+| `kq_ro_demod` | 80,202 | split into `kq_ro_nco`, `kq_ddc`, `kq_integrator`, `kq_discriminator` and `kq_charge_sense`. The register block and the weight memory have interface ports and are not laid out |
+| `kq_stats` | 79,496 | `kq_stats_syn`, with counters and sums for 8 of the 32 result bits (`NumCountedBits`), 34,416 cells |
+| `kq_env` | 42,589 | not laid out, because it has no submodule with flat ports and no size parameter |
+
+The window registers of `kq_fir` and the glue logic of `kq_cond` and
+`kq_ro_demod` have no layout of their own. `kq_iir_syn` leaves out the
+feed-forward products, whose path from the `coef_b` ports had the least
+slack of the full `kq_iir` before placement (+97.2 ps).
+
+The results below were measured with `make pnr PNR_UNIT=<unit>`, one unit
+per call and up to three at a time on a shared 8-core machine, so the run
+times are longer than on an idle one. Cells include the hold buffers, slack
+is in ps and area in um2. The source column names the commit of the RTL or
+of the netlist that was laid out.
+
+| Unit | Source | Cells | Macros | Area | Setup WC | Hold WC | Setup BC | Hold BC | Unrouted | DRC | Time (min) | Peak (GB) | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `kq_skew` | 0bae760 | 3,784 | 2 | 845.1 | +584.7 | +36.2 | +877.1 | +12.4 | 0 | 0 | 64.2 | 3.2 | pass |
+
+`kq_sincos`, the quick check of the flow, was routed earlier on older RTL
+(see the measured results). No other unit of `KQ_PNR_UNITS` has finished a
+layout yet. `kq_fir_leaf`, `kq_qmc` and `kq_iir_syn` were still running, and
+the other RTL units, the channel units and the top-level units were queued
+behind them, because the shared machine allowed three layouts at a time.
+
 ## Running
 
 The test command is `make ci`. It runs six targets and prints the time of
