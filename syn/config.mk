@@ -155,8 +155,9 @@ KQ_PNR_TOP_UNITS     = kq_host_regs kq_reg_xbar kq_mem_port kq_errlog kq_timebas
 #   kq_cond (414,173) is split into kq_qmc, kq_fir_leaf (eight per channel,
 #   35,316 cells each), kq_iir and kq_skew, each synthesized from the RTL.
 #   kq_iir (115,538) is laid out as kq_iir_syn, with the feed-forward gains
-#   held at one so that their multipliers drop out. Both state loops, the
-#   one path with a multiply and an add chain in a cycle, stay in full.
+#   held at one and the decay of section 2 held at zero, so that those
+#   multipliers drop out. The state loops of section 1, the one path with a
+#   multiply and an add chain in a cycle, stay in full.
 #   kq_ro_demod (80,202) is split into kq_ro_nco, kq_ddc, kq_integrator,
 #   kq_discriminator and kq_charge_sense, each synthesized from the RTL.
 #   Its register block and weight memory have interface ports and no layout.

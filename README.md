@@ -106,7 +106,7 @@ Units over 40,000 cells are split or reduced as listed below.
 | Unit | Cells | Layout |
 |---|---|---|
 | `kq_cond` | 414,173 | split into `kq_qmc`, `kq_fir_leaf` (eight per channel), `kq_iir` and `kq_skew` |
-| `kq_iir` | 115,538 | `kq_iir_syn`, with every feed-forward gain held at one so that its multipliers drop out, and both state loops in full |
+| `kq_iir` | 115,538 | `kq_iir_syn`, with every feed-forward gain held at one and the decay of section 2 held at zero, so that the feed-forward multipliers and the loop multipliers of section 2 drop out. The state loops of section 1 stay in full. With both sections in full it had 47,565 cells |
 | `kq_ro_demod` | 80,202 | split into `kq_ro_nco`, `kq_ddc`, `kq_integrator`, `kq_discriminator` and `kq_charge_sense`. The register block and the weight memory have interface ports and are not laid out |
 | `kq_stats` | 79,496 | `kq_stats_syn`, with counters and sums for 8 of the 32 result bits (`NumCountedBits`), 34,416 cells |
 | `kq_env` | 42,589 | not laid out, because it has no submodule with flat ports and no size parameter |
