@@ -127,10 +127,16 @@ of the netlist that was laid out.
 | `kq_skew` | 0bae760 | 3,784 | 2 | 845.1 | +584.7 | +36.2 | +877.1 | +12.4 | 0 | 0 | 64.2 | 3.2 | pass |
 
 `kq_sincos`, the quick check of the flow, was routed earlier on older RTL
-(see the measured results). No other unit of `KQ_PNR_UNITS` has finished a
-layout yet. `kq_fir_leaf`, `kq_qmc` and `kq_iir_syn` were still running, and
-the other RTL units, the channel units and the top-level units were queued
-behind them, because the shared machine allowed three layouts at a time.
+(see the measured results). No other unit has finished a layout yet.
+`kq_fir_leaf` (35,316 cells) and `kq_qmc` (32,047 cells) were in detailed
+routing, and after global routing the flow reported a worst setup slack of
++240.9 and +65.0 ps and a worst hold slack of +37.0 and +36.5 ps. The other
+units were queued: `kq_iir_syn`, `kq_ddc` (17,466 cells), `kq_ro_nco`,
+`kq_integrator`, `kq_discriminator`, `kq_charge_sense` and `kq_stats_syn`
+from the RTL, the channel units and `kq_env_mem` (22,281 cells) from the
+channel netlist, and the shared units from the top-level netlist. The shared
+machine allowed three layouts at a time and none while a full-design timing
+run needed the memory.
 
 ## Running
 
