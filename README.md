@@ -127,7 +127,8 @@ of the netlist that was laid out.
 | `kq_skew` | 0bae760 | 3,784 | 2 | 845.1 | +584.7 | +36.2 | +877.1 | +12.4 | 0 | 0 | 64.2 | 3.2 | pass |
 
 `kq_sincos`, the quick check of the flow, was routed earlier on older RTL
-(see the measured results). No other unit has finished a layout yet.
+(see the measured results). Apart from `kq_skew`, no unit has finished a
+layout yet.
 `kq_fir_leaf` (35,316 cells) and `kq_qmc` (32,047 cells) were in detailed
 routing, and after global routing the flow reported a worst setup slack of
 +240.9 and +65.0 ps and a worst hold slack of +37.0 and +36.5 ps. The other
