@@ -129,10 +129,12 @@ of the netlist that was laid out.
 `kq_sincos`, the quick check of the flow, was routed earlier on older RTL
 (see the measured results). Apart from `kq_skew`, no unit has finished a
 layout yet.
-`kq_fir_leaf` (35,316 cells) and `kq_qmc` (32,047 cells) were in detailed
-routing, and after global routing the flow reported a worst setup slack of
-+240.9 and +65.0 ps and a worst hold slack of +37.0 and +36.5 ps. The other
-units were queued: `kq_iir_syn`, `kq_ddc` (17,466 cells), `kq_ro_nco`,
+`kq_fir_leaf` (35,316 cells) was in detailed routing, and `kq_qmc` (32,047
+cells) was stopped in detailed routing, which had reached 7 GB, to leave
+memory for other jobs. After global routing the flow had reported a worst
+setup slack of +240.9 and +65.0 ps and a worst hold slack of +37.0 and
++36.5 ps for the two. The other units were queued: `kq_qmc` again,
+`kq_iir_syn`, `kq_ddc` (17,466 cells), `kq_ro_nco`,
 `kq_integrator`, `kq_discriminator`, `kq_charge_sense` and `kq_stats_syn`
 from the RTL, the channel units and `kq_env_mem` (22,281 cells) from the
 channel netlist, and the shared units from the top-level netlist. The shared
