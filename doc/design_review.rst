@@ -126,8 +126,10 @@ The findings are listed below.
      - The FIR alone was about 140,000 cells per channel.
      - medium
      - One FIR leaf per output phase, layout unit by unit.
-     - ``make pnr`` has routed ``kq_sincos`` only. The FIR leaves have not been
-       through layout yet.
+     - ``make pnr`` has routed ``kq_sincos`` and ``kq_skew``. The layout of
+       one FIR leaf (35,316 cells) reached detailed routing with +240.9 ps
+       setup and +37.0 ps hold after global routing, and has no final
+       figure.
    * - DR-15
      - Honest stage counting gave a feedback latency of 33.
      - medium
