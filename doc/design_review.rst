@@ -126,10 +126,9 @@ The findings are listed below.
      - The FIR alone was about 140,000 cells per channel.
      - medium
      - One FIR leaf per output phase, layout unit by unit.
-     - ``make pnr`` has routed ``kq_sincos`` and ``kq_skew``. The layout of
-       one FIR leaf (35,316 cells) reached detailed routing with +240.9 ps
-       setup and +37.0 ps hold after global routing, and has no final
-       figure.
+     - ``make pnr PNR_UNIT=kq_fir_leaf``: one leaf of 38,784 cells after hold
+       repair, every net routed, no DRC, setup +280.0 ps (WC) and
+       +1296.7 ps (BC), hold +135.9 ps (WC) and +43.8 ps (BC).
    * - DR-15
      - Honest stage counting gave a feedback latency of 33.
      - medium
