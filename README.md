@@ -124,22 +124,38 @@ of the netlist that was laid out.
 
 | Unit | Source | Cells | Macros | Area | Setup WC | Hold WC | Setup BC | Hold BC | Unrouted | DRC | Time (min) | Peak (GB) | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `kq_sincos` | earlier RTL | 5,559 | 0 | 600.8 | +1333.9 | +25.1 | +1775.6 | +22.5 | 0 | 0 | 47.6 | 4.3 | pass |
 | `kq_skew` | 0bae760 | 3,784 | 2 | 845.1 | +584.7 | +36.2 | +877.1 | +12.4 | 0 | 0 | 64.2 | 3.2 | pass |
 
-`kq_sincos`, the quick check of the flow, was routed earlier on older RTL
-(see the measured results). Apart from `kq_skew`, no unit has finished a
-layout yet.
-`kq_fir_leaf` (35,316 cells) was in detailed routing, and `kq_qmc` (32,047
-cells) was stopped in detailed routing, which had reached 7 GB, to leave
-memory for other jobs. After global routing the flow had reported a worst
-setup slack of +240.9 and +65.0 ps and a worst hold slack of +37.0 and
-+36.5 ps for the two. The other units were queued: `kq_qmc` again,
-`kq_iir_syn`, `kq_ddc` (17,466 cells), `kq_ro_nco`,
-`kq_integrator`, `kq_discriminator`, `kq_charge_sense` and `kq_stats_syn`
-from the RTL, the channel units and `kq_env_mem` (22,281 cells) from the
-channel netlist, and the shared units from the top-level netlist. The shared
-machine allowed three layouts at a time and none while a full-design timing
-run needed the memory.
+`kq_sincos` is part of `kq_nco` and serves as the quick check of the flow. It
+was routed on RTL from before the registered channel boundaries.
+
+The units below have no finished layout. The cell counts are those of the
+flat synthesis for units from the RTL, and those of the netlists of
+`make synth` at commit 0bae760 for the channel and shared units. Slack
+before placement is the worst setup slack of the flat synthesis at the slow
+corner without wire load. The layouts wait for a machine that can run them, and the channel and shared
+units should then be cut from netlists of the RTL that is released.
+
+| Unit | Cells | Reason |
+|---|---|---|
+| `kq_fir_leaf` | 35,316 | in detailed routing. After global routing the flow reported setup +240.9 ps and hold +37.0 ps |
+| `kq_qmc` | 32,047 | stopped in detailed routing at 7 GB to leave memory for other jobs. After global routing the flow reported setup +65.0 ps and hold +36.5 ps |
+| `kq_iir_syn` | 27,804 | not run. The first build, with both state loops in full, was over the limit at 47,565 cells and was stopped. The state loop had +1487.0 ps before placement |
+| `kq_ddc` | 17,466 | not run, +607.4 ps before placement |
+| `kq_ro_nco` | 10,698 | not run, +1002.4 ps before placement |
+| `kq_integrator` | 2,206 | not run, +920.9 ps before placement |
+| `kq_discriminator` | 13,075 | not run, +810.1 ps before placement |
+| `kq_charge_sense` | 25,075 | not run, +1163.1 ps before placement |
+| `kq_stats_syn` | 34,416 | not run, +1245.9 ps before placement |
+| `kq_prog_fetch`, `kq_nco`, `kq_env_mem`, `kq_ch_regs` | 4,782, 27,232, 22,281, 8,154 | not run |
+| `kq_decode`, `kq_issue` | 5,343, 13,282 | not run, and their RTL was still changing |
+| `kq_trigger`, `kq_env_host`, `kq_barrier`, `kq_timebase`, `kq_meas`, `kq_errlog`, `kq_capture` | 1,742, 2,519, 4,034, 4,190, 10,247, 18,351, 20,701 | not run |
+| `kq_host_regs`, `kq_reg_xbar`, `kq_mem_port` | 643, 1,463, 16,517 | not run, and their RTL was still changing |
+
+Every "not run" unit waited in a queue behind the runs above, because the
+shared machine allowed three layouts at a time and none while a full-design
+timing or gate-level run needed the memory.
 
 ## Running
 
