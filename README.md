@@ -126,6 +126,7 @@ of the netlist that was laid out.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `kq_sincos` | earlier RTL | 5,559 | 0 | 600.8 | +1333.9 | +25.1 | +1775.6 | +22.5 | 0 | 0 | 47.6 | 4.3 | pass |
 | `kq_skew` | 0bae760 | 3,784 | 2 | 845.1 | +584.7 | +36.2 | +877.1 | +12.4 | 0 | 0 | 64.2 | 3.2 | pass |
+| `kq_fir_leaf` | 0bae760 | 38,784 | 0 | 4520.3 | +280.0 | +135.9 | +1296.7 | +43.8 | 0 | 0 | 166.9 | 11.2 | pass |
 
 `kq_sincos` is part of `kq_nco` and serves as the quick check of the flow. It
 was routed on RTL from before the registered channel boundaries.
@@ -139,7 +140,6 @@ units should then be cut from netlists of the RTL that is released.
 
 | Unit | Cells | Reason |
 |---|---|---|
-| `kq_fir_leaf` | 35,316 | in detailed routing. After global routing the flow reported setup +240.9 ps and hold +37.0 ps |
 | `kq_qmc` | 32,047 | stopped in detailed routing at 7 GB to leave memory for other jobs. After global routing the flow reported setup +65.0 ps and hold +36.5 ps |
 | `kq_iir_syn` | 27,804 | not run. The first build, with both state loops in full, was over the limit at 47,565 cells and was stopped. The state loop had +1487.0 ps before placement |
 | `kq_ddc` | 17,466 | not run, +607.4 ps before placement |
