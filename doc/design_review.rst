@@ -402,8 +402,8 @@ are listed below.
        and RDO payload flops of the issue engine and the barrier were already
        reset and needed no change.
      - ``top_reset_ports``, ``top_reset_traffic``, ``host_regs``,
-       ``host_mem_port``, ``top_random``. ``make gate`` has not run on a
-       netlist with these resets yet.
+       ``host_mem_port``, ``top_random``, and ``make gate`` on the top level
+       with channel 0 (0 of 35 outputs unknown after reset).
    * - RTL-17
      - A channel that arrived at a barrier in the cycle its failed flag rose
        still counted as present, so its group could be released in the same
