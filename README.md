@@ -247,22 +247,46 @@ timing or gate-level run needed the memory.
 
 ### Gate level
 
-GATE_SECTION
+`make gate` runs the netlists of `make synth` in Icarus. The reset check
+starts every flop and net at X, holds `rst_n` low and names every output
+that is still unknown afterwards. The directed test writes a program and a
+START through the AXI ports and checks one pulse at the DAC ports of channel
+0. The flow estimates the memory of the full linked netlist from the channel
+run and, when it is over the cap (`GATE_MEMORY_GB`, 12 GB by default), runs
+the top level with channel 0 linked and empty shells in the other seven
+slots. The runs below used the top-level netlist of commit 58d164a (before
+the capture reset change) and the channel netlist of the current channel
+RTL, with a cap of 10 GB.
+
+| Check | Netlist | Result | Time | Peak |
+|---|---|---|---|---|
+| reset | channel alone | pass, 0 of 29 outputs unknown | 144 s | 5.5 GB |
+| reset | full linked netlist | not run, estimated at 47.5 GB | | |
+| directed pulse | full linked netlist | not run, estimated at 47.5 GB | | |
+| reset | top level with channel 0 | pass, 0 of 35 outputs unknown | 239 s | 8.6 GB |
+| directed pulse | top level with channel 0 | pass, pulse at the DAC from 34 to 45 cycles after the START write, as on the RTL | 253 s | 8.6 GB |
+
+`make gate` closes with 3 passed and 2 failed, because the two runs of the
+full netlist count as failed when they cannot run.
 
 ## Known issues
 
 * `make pnr` has passed on three units only, `kq_fir_leaf`, `kq_skew` and
   `kq_sincos`. The layout of `kq_qmc` was stopped in detailed routing to free
-  memory. The other units of the
-  layout list were not started, because one layout of 35,000 cells took
-  nearly three hours and 11 GB on this shared machine: `kq_iir_syn`, `kq_ddc`,
+  memory. The other units of the layout list were not started, because one
+  layout of 35,000 cells took nearly three hours and 11 GB on this shared
+  machine: `kq_iir_syn`, `kq_ddc`,
   `kq_ro_nco`, `kq_integrator`, `kq_discriminator`, `kq_charge_sense`,
   `kq_stats_syn`, the channel units (`kq_prog_fetch`, `kq_decode`,
   `kq_issue`, `kq_nco`, `kq_ch_regs`, `kq_env_mem`) and the shared units.
   `kq_env` (42,589 cells) is over the 40,000-cell limit and has no split, and
   `kq_iir` and `kq_stats` are laid out only at reduced sizes. So the
   requirement that a release passes `make pnr` is not met.
-* `make gate` GATE_MISSES
+* `make gate` cannot run the full linked netlist of eight channels in
+  Icarus on this 24 GB machine (estimated at 47.5 GB), so it closes with 3
+  passed and 2 failed. Channels 1 to 7 have not run at gate level, and their
+  straps were checked only by the netlist link. The gate-level runs used a
+  top-level netlist from before the capture reset change.
 * The full-design timing of `make synth` was made on an earlier commit of
   the RTL (see Synthesis). The current channel was synthesized and timed
   alone, and it was linked with a top-level netlist from before the capture
