@@ -23,6 +23,23 @@ Port                Dir    Width                 Description
 ``irq_o``           out    1                     interrupt, active high, level
 ==================  =====  ====================  ===========================================
 
+The chip link has two ports, UP and DOWN, with the signals below
+(specification section 12). Each transmit word is driven from a flop in every
+cycle, and every input is registered before it is used.
+
+==========================  =====  =====  =================================================
+Port                        Dir    Width  Description
+==========================  =====  =====  =================================================
+``link_up_tx_o``            out    16     UP transmit word
+``link_up_rx_i``            in     16     UP receive word
+``link_up_rx_valid_i``      in     1      UP receive word valid, low while the PHY has no lock
+``link_up_rx_latency_i``    in     8      UP receive latency in cycles, constant while valid
+``link_down_tx_o``          out    16     DOWN transmit word
+``link_down_rx_i``          in     16     DOWN receive word
+``link_down_rx_valid_i``    in     1      DOWN receive word valid
+``link_down_rx_latency_i``  in     8      DOWN receive latency in cycles, constant while valid
+==========================  =====  =====  =================================================
+
 Lane 0 of a DAC or ADC port holds the earliest sample of the cycle.
 
 The response fields of the AXI4-Lite and AXI4 slave ports are reset with
@@ -246,7 +263,13 @@ Offset         Name          Access  Reset   Description
 0x00 + 4 n     WIDTH_n       RW      1       7:0 filter width W, 0 acts as 1, locked in SYNC
 0x10 + 4 n     GLITCH_n      WC      0       rejected level changes, saturating
 0x20           LEVEL         RO      0       3:0 filtered trigger levels
+0x24           SOURCE        RW      0       3:0 one bit per line, 1 selects the chip link
+0x28           BROKEN        W1C     0       3:0 lines marked broken by the chip link
 =============  ============  ======  ======  ==================================================
+
+A SOURCE write that changes the source of a line on which a channel waits
+completes with SLVERR, changes nothing and is logged (``REG_LOCKED``), as a
+WIDTH write does.
 
 3.4 Error log and interrupt (0x0300)
 ------------------------------------
@@ -261,9 +284,9 @@ Offset   Name          Access  Reset   Description
 0x00     LOG_STATUS    RO      0       4:0 number of records held (0 to 16)
 0x04     LOG_TIME_LO   RO      0       time of the oldest record, bits 31:0
 0x08     LOG_TIME_HI   RO      0       15:0 time of the oldest record, bits 47:32
-0x0c     LOG_INFO      RO      0       15:0 detail, 23:16 code, 27:24 source, 31 valid; pops
+0x0c     LOG_INFO      RO      0       15:0 detail, 23:16 code, 28:24 source, 31 valid; pops
 0x10     LOG_DROPS     WC      0       events lost to a full source slot, saturating
-0x14     LOG_STICKY    W1C     0       15:0 one flag per source that reported any event
+0x14     LOG_STICKY    W1C     0       16:0 one flag per source that reported any event
 0x18     IRQ_STATUS    W1C     0       causes, below
 0x1c     IRQ_ENABLE    RW      0       one enable per cause
 =======  ============  ======  ======  ==========================================================
@@ -291,7 +314,41 @@ Offset   Name        Access  Reset   Description
 0x00     ENV_COUNT   RW      0       5:0 highest valid envelope ID, locked while busy
 =======  ==========  ======  ======  ==================================================
 
-3.6 Channels (0x1000 + 0x100 c)
+3.6 Chip link (0x0500)
+----------------------
+
+The chip link has the registers below (specification section 12). The
+intervals, timeout and latency are in cycles.
+
+=======  ===============  ======  ======  ===========================================================
+Offset   Name             Access  Reset   Description
+=======  ===============  ======  ======  ===========================================================
+0x00     CTRL             RW      0       0 follower (0 master), 1 stop busy channels on lock loss
+0x04     CMD              WO      0       0 restart
+0x08     TRIGGER          WO      0       3:0 lines of a link trigger (master only)
+0x0c     STATUS           RO      3       1:0 state, 2 odd, 3 UP valid, 4 DOWN valid,
+                                          10:8 queued events, 23:16 trigger sequence number
+0x10     DELAY            RO      0       15:0 delay *D*, 31:16 RTT it was taken from
+0x14     RX_LATENCY       RO      0       7:0 *r_up*, 15:8 *r_down* of the result *D* was taken from
+0x18     TRIM             RW      0       7:0 signed trim added to *D*
+0x1c     TRIG_LATENCY     RW      256     15:0 L_LINK, at least L_LINK_MIN
+0x20     BEACON_INTERVAL  RW      0       15:0 0 (no BEACON) or 256 to 65535
+0x24     BEACON_TIMEOUT   RW      4096    15:0 cycles without a good BEACON, 1 to 65535
+0x28     ECHO_INTERVAL    RW      1024    15:0 256 to 65535
+0x2c     ECHO_COUNT       RW      4       3:0 equal echo results in a row before the delay is taken
+0x30     CRC_ERRORS       WC      0       15:0 UP, 31:16 DOWN frames with a bad CRC, saturating
+0x34     DROPS            WC      0       triggers dropped on this chip, saturating
+=======  ===============  ======  ======  ===========================================================
+
+A write of a value outside the range given above completes with SLVERR,
+changes nothing and is logged (``REG_VALUE``). The STATUS sequence number is
+the number of the next TRIGGER the master sends, or the number a follower
+expects next. DROPS counts every ``LINK_LATE``, ``LINK_UNLOCKED``,
+``LINK_EVENT_FULL`` and ``LINK_TX_FULL`` event. A register access is never
+refused by a link state, and a CTRL write that changes the role acts as the
+restart command (specification section 12.11).
+
+3.7 Channels (0x1000 + 0x100 c)
 -------------------------------
 
 Each channel *c* has the registers below.
@@ -348,7 +405,7 @@ Bits     Field         Description
 25:16    halt_addr     address of the halting instruction
 =======  ============  ============================================================
 
-3.7 Readout inputs (0x2000 + 0x100 i)
+3.8 Readout inputs (0x2000 + 0x100 i)
 --------------------------------------
 
 Each readout input *i* (0 or 1) has the registers below. Every setting is
@@ -374,7 +431,7 @@ a write that would enter host-update mode under a committed RDO completes with
 SLVERR (``REG_LOCKED``) (specification section 7.5). Values of *h* above 16 and *k* above 8 are refused
 (``REG_VALUE``).
 
-3.8 Measurement (0x3000)
+3.9 Measurement (0x3000)
 ------------------------
 
 The measurement unit holds the outcome register and the default values. The
@@ -394,7 +451,7 @@ Offset   Name        Access  Reset   Description
 
 The feedback rules sit in the channel windows (section 3.6).
 
-3.9 Statistics (0x3100)
+3.10 Statistics (0x3100)
 -----------------------
 
 The statistics count every delivered result per bit and the joint outcomes of
@@ -446,7 +503,7 @@ PAIR write                             the correlator counts them with its old s
                                        from cycle X + 1 with the new setting and both flags clear
 =====================================  ================================================================
 
-3.10 Capture (0x4000)
+3.11 Capture (0x4000)
 ---------------------
 
 The capture registers are listed below (specification section 9.4).

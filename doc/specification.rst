@@ -257,7 +257,8 @@ selected channels are PRIMED and start in cycle *T*.
 The command is refused, and no channel starts, when any selected channel is
 busy (code ``START_BUSY``), when the absolute time is too near (code
 ``START_TIME``) or when the readout clear mask names an input with a window
-scheduled or open (code ``START_RO_CLEAR``). A refused command is logged with
+scheduled or open (code ``START_RO_CLEAR``), and when it meets a time-base
+load of the chip link (code ``START_ALIGN``, section 12.5). A refused command is logged with
 the channel mask in the detail field. The busy and readout-clear conditions
 are judged in cycle *C* + 1, and a window counts as scheduled from its RDO's
 start cycle *S*, so a START with a readout clear accepted in *C* >= *S* - 1 is
@@ -309,7 +310,9 @@ A SYNC that starts in cycle *S* waits for a rising filter edge in a cycle
 *E* >= *S*. The next instruction starts in cycle *E* + L_SYNC, so every channel
 waiting on one trigger resumes in the same cycle. When no edge comes before
 cycle *S* + *timeout*, the channel halts in that cycle (code ``SYNC_TIMEOUT``).
-An edge in cycle *S* + *timeout* - 1 is still taken.
+An edge in cycle *S* + *timeout* - 1 is still taken. The edges of a
+link-sourced line come from the chip link (section 12.6), and a SYNC on a line
+marked broken halts with code ``SYNC_BROKEN``.
 
 4.5 BAR
 -------
@@ -358,7 +361,8 @@ causes are the illegal instructions of section 3.2 (at the instruction's start
 cycle), fetch past the last address of a bank (at the cycle in which
 instruction 1,024 would start, code ``FETCH_PAST_END``), an empty instruction
 queue when an instruction is due (code ``QUEUE_UNDERRUN``), and the SYNC and
-BAR cases of sections 4.4 and 4.5.
+BAR cases of sections 4.4, 4.5 and 12.6. A follower of the chip link can stop
+its busy channels when it loses lock (section 12.9), as the stop command does.
 
 The stop command stops a channel in cycle *C* + L_REG. A busy channel then
 drains and ends STOPPED. A channel that is not busy enters STOPPED at once.
@@ -1276,6 +1280,12 @@ locked access, write to a locked setting        SLVERR
 unmapped access                                 DECERR, not logged
 START refused                                   no channel starts
 capture overflow, capture write error           records dropped, or capture stopped
+link frame with a bad CRC or unexpected type    frame dropped, counted or logged
+link lock lost                                  time base untouched, lines broken, optional stop
+link trigger late, unlocked or queue full       trigger dropped, lines broken
+gap in the link trigger numbers                 lines broken
+SYNC on a broken line                           halt, zero output
+START that meets a time-base load               START refused
 ==============================================  ============================================
 
 10.2 Codes
@@ -1296,6 +1306,7 @@ Code     Name                   Detail field
 0x08     SYNC_TIMEOUT           instruction address
 0x09     BAR_TIMEOUT            instruction address
 0x0a     BAR_MEMBER_HALTED      instruction address
+0x0b     SYNC_BROKEN            instruction address
 0x10     COND_LATE              bit number and instruction address (10.3)
 0x11     COND_INVALID           as COND_LATE
 0x12     STALE_RESULT           bit number
@@ -1308,6 +1319,7 @@ Code     Name                   Detail field
 0x20     START_TIME             channel mask
 0x21     START_BUSY             channel mask
 0x22     START_RO_CLEAR         channel mask
+0x23     START_ALIGN            channel mask
 0x28     REG_LOCKED             register address
 0x29     REG_VALUE              register address
 0x2a     MEM_LOCKED             byte address bits 19:4
@@ -1315,6 +1327,19 @@ Code     Name                   Detail field
 0x2c     SOFT_RESET             byte address bits 19:4
 0x30     CAPTURE_OVERFLOW       none
 0x31     CAPTURE_WRITE          none
+0x38     LINK_CRC               port (0 UP, 1 DOWN)
+0x39     LINK_FRAME             3:0 frame type, 8 port
+0x3a     LINK_ECHO              7:0 echo sequence number, 8 set for a saturated hold
+0x3b     LINK_RX_LOST           none
+0x3c     LINK_BEACON            arrival time minus expected time, bits 15:0
+0x3d     LINK_TIMEOUT           none
+0x3e     LINK_RTT               new RTT
+0x3f     LINK_LATE              7:0 trigger sequence number, 11:8 lines
+0x40     LINK_UNLOCKED          as LINK_LATE
+0x41     LINK_EVENT_FULL        as LINK_LATE
+0x42     LINK_TX_FULL           as LINK_LATE, 15 set on a follower (master: 11:8 lines only)
+0x43     LINK_GAP               7:0 expected, 15:8 received sequence number
+0x44     LINK_STOP              none
 =======  =====================  ==============================================
 
 10.3 Log record
@@ -1328,14 +1353,17 @@ bit number in bits 4:0 and the instruction address in bits 14:5.
 
 The sources are numbered as follows: channels 0 to 7 are sources 0 to 7, the
 time base and START logic is 8, the triggers 9, the register port 10, the
-memory port 11, readout inputs 0 and 1 are 12 and 13, the measurement unit 14
-and capture 15.
+memory port 11, readout inputs 0 and 1 are 12 and 13, the measurement unit 14,
+capture 15 and the chip link 16.
 
 Events are collected in lanes, and each lane holds one pending record. An
 event enters its lane in the cycle after the cycle of the event. Every
 source has one lane, except the triggers, which have one lane per trigger, and
 the measurement unit, which has one lane per channel for the rejected and
-cancelled RDOs of that channel and one lane per input for its stale results.
+cancelled RDOs of that channel and one lane per input for its stale results,
+and the chip link, which has one lane per kind of event. When several lock
+events of the link meet in one cycle, one record is made, in the order
+LINK_RX_LOST, LINK_RTT, LINK_BEACON, LINK_TIMEOUT.
 The lanes are numbered as listed below.
 
 ========  ======  ==============================================
@@ -1350,6 +1378,13 @@ Lane      Source  Events
 17 to 24  14      rejected and cancelled RDOs of channels 0 to 7
 25, 26    14      stale results of readout inputs 0 and 1
 27        15      capture
+28        16      link UP receive (LINK_CRC, LINK_FRAME, LINK_ECHO)
+29        16      link DOWN receive (LINK_CRC, LINK_FRAME)
+30        16      link lock (LINK_RX_LOST, LINK_RTT, LINK_BEACON, LINK_TIMEOUT)
+31        16      link trigger drops (LINK_LATE, LINK_UNLOCKED, LINK_EVENT_FULL)
+32        16      link transmit (LINK_TX_FULL)
+33        16      link gaps (LINK_GAP)
+34        16      link stop (LINK_STOP)
 ========  ======  ==============================================
 
 A round-robin arbiter moves one pending record per cycle into a 16-entry log
@@ -1373,3 +1408,374 @@ The soft resets are commands. Channel stop (section 4.7) holds nothing in reset.
 Readout reset and capture reset are described with their units. A transfer that
 reaches a target still held in a soft reset completes at once with SLVERR and is
 logged (``SOFT_RESET``), so no soft reset ever withholds a ready signal.
+
+12 Chip link
+============
+
+Several chips in one cryostat act as one sequencer through the chip link
+(``kq_link``): they share one 48-bit time, and a link trigger takes effect on
+every chip in the same cycle. Every chip's ``clk`` comes from one reference, so
+the chips are frequency-locked with an unknown but fixed phase. The
+serializers, deserializers, word alignment and receive elastic buffer are
+outside the block.
+
+Each chip has two link ports, UP (towards the time master) and DOWN (away from
+it). Chips form a chain: the master's DOWN port drives the first follower's UP
+port, that follower's DOWN port the next follower's UP port, and so on. A chip
+used alone is a master with nothing connected, and its link-sourced trigger
+lines still work through its own event queue.
+
+12.1 Ports and delays
+---------------------
+
+Each port has a 16-bit transmit word that the block drives in every cycle, a
+16-bit receive word with a valid flag, and the PHY's receive latency in cycles
+(the part that can change with every relock of the PHY, constant while valid).
+Words received while valid is low are ignored, and a frame that valid cuts is
+discarded.
+
+The delay *D* of a hop is the number of cycles from the cycle in which a start
+word is on the sender's transmit port to the cycle in which it is on the
+receiver's receive port. The serializers and the cable are taken as equal in
+both directions, so the delay of a direction is a fixed part *s* plus the
+receive latency *r* of its receiver.
+
+12.2 Frames
+-----------
+
+Between frames the transmitter sends the idle word 0x0000. A frame has six
+words, sent in consecutive cycles, as listed below.
+
+====  ================================================
+Word  Contents
+====  ================================================
+0     start word, 15:4 mark 0xd5c, 3:0 frame type
+1     field, bits 47:32
+2     field, bits 31:16
+3     field, bits 15:0
+4     payload
+5     CRC
+====  ================================================
+
+The CRC is CRC-16 with polynomial 0x1021 and initial value 0xffff, computed
+over words 0 to 4, most significant bit first, with no reflection and no final
+inversion. A receiver that is not inside a frame takes a word whose bits 15:4
+hold the mark as a start word and the next five words as the rest of the frame,
+whatever they hold. Any other word outside a frame is ignored.
+
+The frame types are listed below. Bits not listed are sent as zero and ignored
+on receipt.
+
+====  ==========  ====================================================  ============================================
+Type  Name        Field                                                 Payload
+====  ==========  ====================================================  ============================================
+1     BEACON      sender's time base in the cycle its start word is     15:8 next trigger sequence number
+                  on the transmit port
+2     ECHO_REQ    7:0 echo sequence number                              zero
+3     ECHO_RSP    7:0 echo sequence number of the request,              hold
+                  15:8 responder's receive latency
+4     TRIGGER     target cycle *T*                                      3:0 lines, 15:8 trigger sequence number
+====  ==========  ====================================================  ============================================
+
+A frame with a bad CRC is dropped, counted in CRC_ERRORS and logged
+(``LINK_CRC``). A frame with a good CRC of a type that the port does not expect
+is dropped and logged (``LINK_FRAME``). The UP port of a follower expects
+BEACON, ECHO_RSP and TRIGGER, and the DOWN port of every chip expects ECHO_REQ.
+The UP port of a master is not used: its received words are ignored and it
+sends idle words.
+
+12.3 Roles and states
+---------------------
+
+CTRL.follower selects the role, and a chip is a master after reset. The
+master's time base runs free, and its state reads LOCKED. A follower is in one
+of the states below.
+
+===========  =====  ==========================================================
+State        Code   Meaning
+===========  =====  ==========================================================
+DOWN         0      UP receive valid is low
+MEASURING    1      measuring the UP link by echo
+ALIGNING     2      delay known, waiting for a BEACON to align the time base
+LOCKED       3      time base aligned, every BEACON checked
+===========  =====  ==========================================================
+
+The state changes are listed below. Each takes effect in the event cycle of
+its cause (section 12.10).
+
+===========  ==========================================================  ===========  ================
+From         Event                                                       To           Logged
+===========  ==========================================================  ===========  ================
+DOWN         UP receive valid rises                                      MEASURING
+not DOWN     UP receive valid falls                                      DOWN         ``LINK_RX_LOST``
+MEASURING    ECHO_COUNT equal echo results in a row                      ALIGNING
+ALIGNING     good BEACON and the time-base load is taken                 LOCKED
+ALIGNING     an echo result differs                                      MEASURING    ``LINK_RTT``
+LOCKED       an echo result differs                                      MEASURING    ``LINK_RTT``
+LOCKED       a BEACON arrives off its expected cycle                     MEASURING    ``LINK_BEACON``
+LOCKED       no good BEACON for BEACON_TIMEOUT cycles                    MEASURING    ``LINK_TIMEOUT``
+not DOWN     restart command, or CTRL.follower written with one          MEASURING
+DOWN         restart command, or CTRL.follower written with one          DOWN
+any          CTRL.follower written with zero                             master
+===========  ==========================================================  ===========  ================
+
+Leaving LOCKED never changes the time base. It marks every link-sourced
+trigger line broken (section 12.6), because a trigger can have been missed
+while the chip was not locked. When CTRL.stop is set and a follower leaves
+LOCKED by one of the logged events, it also stops its channels (section 12.9).
+
+12.4 Delay measurement
+----------------------
+
+A follower measures its UP link by echo. While it is not DOWN, an ECHO_REQ is
+ready on UP in every cycle *m* + L_LINK_PUSH + *k* ECHO_INTERVAL (*k* = 0, 1,
+...), where *m* is the later of the cycle in which the follower entered
+MEASURING and the cycle *C* + L_REG of the last write to ECHO_INTERVAL. Each
+request carries the next echo sequence number, counting modulo 256. A request
+that is still unsent when the next one is ready is replaced by it. A request
+that is still unanswered when the next one is sent is abandoned. The requester
+counts the cycles from the cycle in which its request's start word is on the
+UP transmit port to the cycle in which the reply's start word is on the UP
+receive port, and it counts rather than reads its time base, so that a time
+base loaded during an echo cannot corrupt the count.
+
+The DOWN port of every chip answers each ECHO_REQ with an ECHO_RSP that carries
+the request's sequence number, the port's own receive latency and the hold.
+The hold is the number of cycles from the arrival of the request's start word
+to the departure of the reply's start word, saturating at 0xffff. The reply is
+ready L_LINK_ECHO cycles after the request's start word arrived, and a request
+that arrives while a reply is still waiting replaces it. The latency and the
+hold are taken in the cycle the reply's start word is sent.
+
+A reply to the outstanding request gives RTT = count - hold. With *r_up* the
+follower's UP receive latency in the cycle the reply arrives and *r_down* the
+latency in the reply, the echo result is the triple (RTT, *r_up*, *r_down*)
+and the delay is
+
+   *D* = floor((RTT - *r_up* - *r_down*) / 2) + *r_up* + TRIM
+
+modulo 2^16, with TRIM signed. STATUS.odd is set when RTT - *r_up* - *r_down*
+is odd. A relock that moves one elastic buffer changes *D* by exactly that
+move, and TRIM holds only a fixed asymmetry of the two directions. A reply
+with no request outstanding, with another sequence number, with a saturated
+hold, or with RTT below *r_up* + *r_down* is dropped and logged
+(``LINK_ECHO``).
+
+In MEASURING the follower counts equal results in a row. An abandoned request
+sets the count to zero, and a result that differs from the previous one sets
+it to one. When the count reaches ECHO_COUNT (0 acts as 1), *D* is taken into
+the DELAY register and the follower goes to ALIGNING. In ALIGNING and LOCKED
+every accepted result is compared with the one that *D* was taken from, and a
+difference returns the follower to MEASURING with the count at one.
+
+12.5 Alignment and lock
+-----------------------
+
+A master sends a BEACON on DOWN, ready in every cycle *b* + L_LINK_PUSH +
+*k* BEACON_INTERVAL, where *b* is the cycle *C* + L_REG of the last write to
+BEACON_INTERVAL. A value of zero sends no BEACON. A LOCKED follower does the
+same, with *b* the later of that write and the cycle in which it entered
+LOCKED. The field of a BEACON is the sender's time base in the cycle in which
+its start word is on the transmit port. An unlocked follower sends no BEACON,
+so the chips further down lose lock in turn.
+
+In ALIGNING, a good BEACON whose start word arrives in cycle *a* with field
+*t* requests a time-base load in cycle *L* = *a* + L_LINK_LOAD, so that the
+time base would have read *t* + *D* in cycle *a*. It reads *t* + *D* +
+L_LINK_LOAD + 1 in cycle *L* + 1. The request is made only while the link's
+event queue is empty. The time base judges the load in cycle *L* from its own
+state and takes it only when the chip is idle in that cycle: no channel busy,
+no prime in flight, no accepted START waiting for its start cycle and no
+readout window open. A START whose write is accepted in cycle *C* = *L* - 2 or
+*L* - 1 was timed against the old time base and is refused when the load is
+taken (code ``START_ALIGN``, logged in *C* + L_REG like every refusal). A
+START accepted in *C* = *L* - 3 or earlier makes the chip busy, so the load is
+refused, and a START accepted in *C* >= *L* is judged against the new time
+base. When the load is taken, the follower is LOCKED from cycle *L* + 1 and
+takes its expected trigger sequence number from the BEACON's payload. When it
+is refused, the follower stays in ALIGNING and uses the next good BEACON, so a
+running schedule never sees its time base jump.
+
+In LOCKED, the start word of every good BEACON must arrive in the cycle in
+which the time base reads *t* + *D*. Otherwise the lock is lost (code
+``LINK_BEACON``, detail the low 16 bits of the time at arrival minus *t* -
+*D*). The lock is also lost (code ``LINK_TIMEOUT``) in the cycle in which
+BEACON_TIMEOUT cycles have passed since the event cycle of the last good
+BEACON, or since the cycle the follower entered LOCKED, without a good BEACON.
+
+12.6 Triggers
+-------------
+
+Each of the four trigger lines has a source, its pin or the link, set in the
+trigger SOURCE register. The channels see the edges of a link-sourced line
+only from the link. The pin's filter of such a line still runs, and its
+glitches are counted and logged as before.
+
+On the master, a rising filter edge of a link-sourced line in cycle *E*
+(section 4.4), or a TRIGGER command that takes effect in cycle *E* = *C* +
+L_REG, is a link edge in cycle *E*. The link edges of one cycle form one
+trigger with the OR of their lines and the target *T* = *E* + L_LINK, with
+L_LINK the TRIG_LATENCY register. In cycle *E* + L_LINK_EDGE the trigger is
+accepted if the master's DOWN trigger queue (two frames) and its event queue
+both have room. It then takes the next trigger sequence number (modulo 256,
+the first after reset is 0), is put in the event queue and is sent as a
+TRIGGER frame that is ready on DOWN in cycle *E* + L_LINK_TX. Otherwise it is
+dropped before it is numbered, so that no chip fires it, and logged
+(``LINK_TX_FULL``). A follower ignores the TRIGGER command and the pin edges of
+its link-sourced lines.
+
+A follower handles a good TRIGGER frame whose start word arrives in cycle *a*
+in cycle *a* + L_LINK_CHECK as follows.
+
+* A follower that is not LOCKED drops the frame, logs it (``LINK_UNLOCKED``)
+  and marks its link-sourced lines broken. The frame is not sent on.
+* A LOCKED follower compares the frame's sequence number with the expected
+  one. A difference means that a frame was lost upstream or on this chip's
+  receiver, so it is logged (``LINK_GAP``) and the lines are marked broken.
+  The expected number becomes the received number plus one.
+* A LOCKED follower sends the frame on DOWN unchanged, ready in cycle *a* +
+  L_LINK_FWD. When the DOWN trigger queue is full, the frame is not sent on
+  and is logged (``LINK_TX_FULL``). The lines are not marked, because the
+  chips further down see the gap.
+* A LOCKED follower then puts the trigger into its event queue. When *T* -
+  *t_a*, with *t_a* the time base in cycle *a* and the difference taken as a
+  signed 48-bit number, is below L_LINK_DELIVER, the trigger is dropped as
+  late (``LINK_LATE``). When the event queue is full it is dropped
+  (``LINK_EVENT_FULL``). A dropped trigger marks the lines broken.
+
+A good BEACON that arrives while the follower is LOCKED also carries the
+sender's next trigger sequence number. When it differs from the expected one,
+the gap is logged (``LINK_GAP``), the lines are marked broken and the expected
+number is taken from the BEACON. So a lost TRIGGER is found even when no later
+TRIGGER follows it.
+
+The event queue holds four entries, each with a target *T* and a line mask.
+Every entry fires in the cycle in which the time base equals its *T*, as a
+rising filter edge in cycle *T* of each of its lines that is link-sourced, so
+that a SYNC waiting on the line resumes in cycle *T* + L_SYNC on every chip.
+Entries fire independently of each other and of the order in which they were
+put in, each exactly once, and two entries with the same *T* fire together.
+Because the time base is loaded only while the queue is empty, no entry can be
+passed over.
+
+Marking the lines broken in event cycle *B* sets the BROKEN bit of every line
+that is link-sourced in that cycle. A SYNC on a broken line halts its channel
+(code ``SYNC_BROKEN``) in cycle max(*S*, *B* + L_LINK_BREAK), with *S* the
+SYNC's start cycle, unless it took an edge before that cycle. A SYNC that
+starts later on a line that is still marked halts in its start cycle *S*. A
+mark stays until the host writes one to its bit. A clear and a new mark in the
+same cycle leave the bit set. So a chip that lost a trigger never resumes on a
+later one, which would leave it one trigger period behind the other chips.
+
+12.7 Transmit order
+-------------------
+
+Each port sends whole frames only. A frame can start in the cycle after the
+last word of the previous frame. A frame is ready from its ready cycle, given
+in the sections above, and in a cycle in which no frame is being sent the
+port starts the first of the following that applies.
+
+1. When the last frame sent was a TRIGGER, a ready ECHO_RSP, ECHO_REQ or BEACON,
+   in this order.
+2. The oldest ready TRIGGER.
+3. A ready ECHO_RSP, ECHO_REQ or BEACON, in this order.
+4. Otherwise the idle word.
+
+A stream of triggers can therefore delay the other frames by one frame slot
+and never starve them. A BEACON's payload is the sequence number of the last
+TRIGGER sent on the port plus one. On a follower, the value from its expected
+number is used until it sends its first TRIGGER after entering LOCKED. So a
+BEACON never announces a number whose TRIGGER has not yet left the port.
+
+With BEACON_INTERVAL and ECHO_INTERVAL at least 256 cycles, at most one
+BEACON and one ECHO_RSP can pass a TRIGGER on a DOWN port, and at most one
+TRIGGER is ahead of it in its queue. A TRIGGER that is ready in cycle *r*
+therefore starts by cycle *r* + L_LINK_WAIT, with L_LINK_WAIT = 4 x 6 - 1 =
+23: the rest of a frame already on the line, an ECHO_RSP or BEACON, the
+TRIGGER ahead and one more ECHO_RSP or BEACON.
+
+12.8 Least L_LINK
+-----------------
+
+For a chain of a master and *n* followers with hop delays *D_1* to *D_n*
+(*D_1* from the master), a trigger accepted by the master reaches every
+follower in time when
+
+   L_LINK >= L_LINK_TX + *n* L_LINK_WAIT + (*n* - 1) L_LINK_FWD + *D_1* + ... +
+   *D_n* + L_LINK_DELIVER
+
+It counts the master's transmit pipeline, the wait at each sending port (the
+full master queue, the reserved slots and one frame in flight), the forward
+path of each follower between two hops, every hop delay and the delivery
+margin of the last follower. A TRIG_LATENCY write below L_LINK_MIN completes
+with SLVERR and is logged (``REG_VALUE``). For three chips with two hops of 20
+cycles, the least L_LINK is 5 + 46 + 12 + 40 + 12 = 115 cycles.
+
+12.9 Stop on lock loss
+----------------------
+
+When CTRL.stop is set and a follower leaves LOCKED by a logged event in cycle
+*X*, it logs ``LINK_STOP`` in cycle *X*, and every channel that is busy in
+cycle *X* + L_LINK_STOP is stopped in that cycle as by its stop command
+(section 4.7). The channel drains and ends STOPPED, with exact zero at the DAC
+from the samples of that cycle.
+
+12.10 Constants and event cycles
+--------------------------------
+
+The fixed latencies of the link are listed below. *a* is the cycle in which a
+frame's start word is on a receive port.
+
+==============  ======  ===================================================================
+Constant        Cycles  From, to
+==============  ======  ===================================================================
+L_LINK_CHECK    8       *a* to the event cycle of the frame
+L_LINK_TX       5       master link edge *E* to the ready cycle of its TRIGGER
+L_LINK_FWD      12      *a* of a TRIGGER to the ready cycle of the forwarded frame
+L_LINK_ECHO     10      *a* of an ECHO_REQ to the ready cycle of its ECHO_RSP
+L_LINK_DELIVER  12      least *T* - *t_a* of a TRIGGER that is delivered
+L_LINK_LOAD     10      *a* of the aligning BEACON to the load cycle *L*
+L_LINK_VALID    2       change of a receive valid to its event cycle
+L_LINK_PUSH     2       BEACON or ECHO_REQ interval point to its ready cycle
+L_LINK_EDGE     2       master link edge *E* to its accept or drop
+L_LINK_STOP     3       lock-loss event to the stop of the channels
+L_LINK_BREAK    2       broken mark to the first SYNC halt it causes
+L_LINK_WAIT     23      ready cycle of a TRIGGER to its latest start
+L_LINK_MIN      16      least TRIG_LATENCY value
+==============  ======  ===================================================================
+
+The event cycle of each link event, which is also the time of its log record,
+is listed below.
+
+===========================================================  ===================================
+Event                                                        Event cycle
+===========================================================  ===================================
+frame received (CRC, type, echo, BEACON, TRIGGER, gap)       *a* + L_LINK_CHECK
+receive valid rises or falls, first cycle *v* at the port     *v* + L_LINK_VALID
+beacon timeout                                               as in section 12.5
+master link edge in cycle *E*, accepted or dropped           *E* + L_LINK_EDGE
+restart command or CTRL write in cycle *C*                   *C* + L_REG
+===========================================================  ===================================
+
+12.11 Restart and reset
+-----------------------
+
+The restart command takes effect in cycle *C* + L_REG. A follower returns to
+MEASURING (or DOWN while its UP receive valid is low) with its echo count at
+zero and its lines marked broken if it was LOCKED. The DELAY register keeps its
+value until a new delay is taken, nothing is logged, no channel is stopped, and
+the time base is not touched until the next alignment. Entries in the event
+queue and frames in the transmit queues stay. On a master the command has no
+effect.
+
+``rst_n`` resets the link with the rest of the block: the chip becomes a master
+with empty queues, BEACON_INTERVAL is zero and the time base is zero. In a
+running chain, a reset follower stops answering the chain until its host sets
+it to follower again. Its DOWN neighbour receives no BEACON and leaves LOCKED
+with ``LINK_TIMEOUT``, which marks its lines broken and, with CTRL.stop set,
+stops its channels. The chips further down follow in the same way. A SYNC
+waiting on a link-sourced line on those chips therefore halts rather than
+resuming on a trigger sent after the chain is aligned again. Once the reset
+chip is a LOCKED follower again and sends BEACONs, the chips below it measure,
+align when idle and lock again. Their time bases were never stepped, so the
+alignment loads the value they already hold.

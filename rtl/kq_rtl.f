@@ -15,6 +15,8 @@ rtl/common/kq_result_if.sv
 rtl/common/kq_window_if.sv
 rtl/common/kq_outcome_if.sv
 rtl/common/kq_err_if.sv
+rtl/common/kq_align_if.sv
+rtl/common/kq_link_trig_if.sv
 rtl/common/kq_sync2.sv
 rtl/common/kq_fifo.sv
 rtl/common/kq_ram_sp.sv

@@ -93,6 +93,20 @@ package kq_pkg;
   localparam int LDrain = 84;
   localparam int MinRoDelay = 4;
 
+  // chip link, section 12 of the specification
+  localparam int LLinkTx = 5;
+  localparam int LLinkFwd = 12;
+  localparam int LLinkEcho = 10;
+  localparam int LLinkCheck = 8;
+  localparam int LLinkDeliver = 12;
+  localparam int LLinkLoad = 10;
+  localparam int LLinkValid = 2;
+  localparam int LLinkPush = 2;
+  localparam int LLinkEdge = 2;
+  localparam int LLinkStop = 3;
+  localparam int LLinkBreak = 2;
+  localparam int LLinkMin = 16;
+
   // ===========================================================================
   // Instruction encoding
   // ===========================================================================
@@ -182,6 +196,7 @@ package kq_pkg;
     ERR_SYNC_TIMEOUT       = 8'h08,
     ERR_BAR_TIMEOUT        = 8'h09,
     ERR_BAR_MEMBER_HALTED  = 8'h0a,
+    ERR_SYNC_BROKEN        = 8'h0b,
     ERR_COND_LATE          = 8'h10,
     ERR_COND_INVALID       = 8'h11,
     ERR_STALE_RESULT       = 8'h12,
@@ -194,35 +209,50 @@ package kq_pkg;
     ERR_START_TIME         = 8'h20,
     ERR_START_BUSY         = 8'h21,
     ERR_START_RO_CLEAR     = 8'h22,
+    ERR_START_ALIGN        = 8'h23,
     ERR_REG_LOCKED         = 8'h28,
     ERR_REG_VALUE          = 8'h29,
     ERR_MEM_LOCKED         = 8'h2a,
     ERR_MEM_BURST          = 8'h2b,
     ERR_SOFT_RESET         = 8'h2c,
     ERR_CAPTURE_OVERFLOW   = 8'h30,
-    ERR_CAPTURE_WRITE      = 8'h31
+    ERR_CAPTURE_WRITE      = 8'h31,
+    ERR_LINK_CRC           = 8'h38,
+    ERR_LINK_FRAME         = 8'h39,
+    ERR_LINK_ECHO          = 8'h3a,
+    ERR_LINK_RX_LOST       = 8'h3b,
+    ERR_LINK_BEACON        = 8'h3c,
+    ERR_LINK_TIMEOUT       = 8'h3d,
+    ERR_LINK_RTT           = 8'h3e,
+    ERR_LINK_LATE          = 8'h3f,
+    ERR_LINK_UNLOCKED      = 8'h40,
+    ERR_LINK_EVENT_FULL    = 8'h41,
+    ERR_LINK_TX_FULL       = 8'h42,
+    ERR_LINK_GAP           = 8'h43,
+    ERR_LINK_STOP          = 8'h44
   } err_code_e;
 
-  typedef enum logic [3:0] {
-    SRC_CH0      = 4'd0,
-    SRC_CH1      = 4'd1,
-    SRC_CH2      = 4'd2,
-    SRC_CH3      = 4'd3,
-    SRC_CH4      = 4'd4,
-    SRC_CH5      = 4'd5,
-    SRC_CH6      = 4'd6,
-    SRC_CH7      = 4'd7,
-    SRC_TIMEBASE = 4'd8,
-    SRC_TRIGGER  = 4'd9,
-    SRC_HOST_REG = 4'd10,
-    SRC_HOST_MEM = 4'd11,
-    SRC_RO0      = 4'd12,
-    SRC_RO1      = 4'd13,
-    SRC_MEAS     = 4'd14,
-    SRC_CAPTURE  = 4'd15
+  typedef enum logic [4:0] {
+    SRC_CH0      = 5'd0,
+    SRC_CH1      = 5'd1,
+    SRC_CH2      = 5'd2,
+    SRC_CH3      = 5'd3,
+    SRC_CH4      = 5'd4,
+    SRC_CH5      = 5'd5,
+    SRC_CH6      = 5'd6,
+    SRC_CH7      = 5'd7,
+    SRC_TIMEBASE = 5'd8,
+    SRC_TRIGGER  = 5'd9,
+    SRC_HOST_REG = 5'd10,
+    SRC_HOST_MEM = 5'd11,
+    SRC_RO0      = 5'd12,
+    SRC_RO1      = 5'd13,
+    SRC_MEAS     = 5'd14,
+    SRC_CAPTURE  = 5'd15,
+    SRC_LINK     = 5'd16
   } err_source_e;
 
-  localparam int NumErrSources = 16;
+  localparam int NumErrSources = 17;
   localparam int ErrDetailWidth = 16;
 
   // ===========================================================================
@@ -265,6 +295,7 @@ package kq_pkg;
   localparam logic [15:0] RegTriggerBase = 16'h0200;
   localparam logic [15:0] RegErrlogBase = 16'h0300;
   localparam logic [15:0] RegEnvBase = 16'h0400;
+  localparam logic [15:0] RegLinkBase = 16'h0500;
   localparam logic [15:0] RegChannelBase = 16'h1000;
   localparam logic [15:0] RegChannelSpan = 16'h0100;
   localparam logic [15:0] RegReadoutBase = 16'h2000;
@@ -312,12 +343,18 @@ package kq_pkg;
   localparam logic [7:0] RegTrigWidth = 8'h00;
   localparam logic [7:0] RegTrigGlitch = 8'h10;
   localparam logic [7:0] RegTrigLevel = 8'h20;
+  localparam logic [7:0] RegTrigSource = 8'h24;
+  localparam logic [7:0] RegTrigBroken = 8'h28;
 
   localparam int TrigWidthReset = 1;
   localparam int TrigWidthWLsb = 0;
   localparam int TrigWidthWWidth = 8;
   localparam int TrigLevelLinesLsb = 0;
   localparam int TrigLevelLinesWidth = NumTriggers;
+  localparam int TrigSourceLinkLsb = 0;
+  localparam int TrigSourceLinkWidth = NumTriggers;
+  localparam int TrigBrokenLinesLsb = 0;
+  localparam int TrigBrokenLinesWidth = NumTriggers;
 
   // error log block
   localparam logic [7:0] RegLogStatus = 8'h00;
@@ -341,7 +378,7 @@ package kq_pkg;
   localparam int LogInfoCodeLsb = 16;
   localparam int LogInfoCodeWidth = 8;
   localparam int LogInfoSourceLsb = 24;
-  localparam int LogInfoSourceWidth = 4;
+  localparam int LogInfoSourceWidth = 5;
   localparam int LogInfoValidLsb = 31;
   localparam int LogInfoValidWidth = 1;
   localparam int LogDetailBitLsb = 0;
@@ -364,6 +401,70 @@ package kq_pkg;
   localparam int IrqCapOverflowWidth = 1;
   localparam int IrqCapErrorLsb = 5;
   localparam int IrqCapErrorWidth = 1;
+
+  // link block
+  localparam logic [7:0] RegLinkCtrl = 8'h00;
+  localparam logic [7:0] RegLinkCmd = 8'h04;
+  localparam logic [7:0] RegLinkTrigger = 8'h08;
+  localparam logic [7:0] RegLinkStatus = 8'h0c;
+  localparam logic [7:0] RegLinkDelay = 8'h10;
+  localparam logic [7:0] RegLinkRxLatency = 8'h14;
+  localparam logic [7:0] RegLinkTrim = 8'h18;
+  localparam logic [7:0] RegLinkTrigLatency = 8'h1c;
+  localparam logic [7:0] RegLinkBeaconInterval = 8'h20;
+  localparam logic [7:0] RegLinkBeaconTimeout = 8'h24;
+  localparam logic [7:0] RegLinkEchoInterval = 8'h28;
+  localparam logic [7:0] RegLinkEchoCount = 8'h2c;
+  localparam logic [7:0] RegLinkCrcErrors = 8'h30;
+  localparam logic [7:0] RegLinkDrops = 8'h34;
+
+  localparam int LinkTrigLatencyReset = 256;
+  localparam int LinkBeaconIntervalReset = 0;
+  localparam int LinkBeaconTimeoutReset = 4096;
+  localparam int LinkEchoIntervalReset = 1024;
+  localparam int LinkEchoCountReset = 4;
+  localparam int LinkIntervalMin = 256;
+
+  localparam int LinkCtrlFollowerLsb = 0;
+  localparam int LinkCtrlFollowerWidth = 1;
+  localparam int LinkCtrlStopLsb = 1;
+  localparam int LinkCtrlStopWidth = 1;
+  localparam int LinkCmdRestartLsb = 0;
+  localparam int LinkCmdRestartWidth = 1;
+  localparam int LinkTriggerLinesLsb = 0;
+  localparam int LinkTriggerLinesWidth = NumTriggers;
+  localparam int LinkStatusStateLsb = 0;
+  localparam int LinkStatusStateWidth = 2;
+  localparam int LinkStatusOddLsb = 2;
+  localparam int LinkStatusOddWidth = 1;
+  localparam int LinkStatusUpValidLsb = 3;
+  localparam int LinkStatusUpValidWidth = 1;
+  localparam int LinkStatusDownValidLsb = 4;
+  localparam int LinkStatusDownValidWidth = 1;
+  localparam int LinkStatusEventsLsb = 8;
+  localparam int LinkStatusEventsWidth = 3;
+  localparam int LinkStatusSeqLsb = 16;
+  localparam int LinkStatusSeqWidth = 8;
+  localparam int LinkDelayValueLsb = 0;
+  localparam int LinkDelayValueWidth = 16;
+  localparam int LinkDelayRttLsb = 16;
+  localparam int LinkDelayRttWidth = 16;
+  localparam int LinkRxLatencyUpLsb = 0;
+  localparam int LinkRxLatencyUpWidth = 8;
+  localparam int LinkRxLatencyDownLsb = 8;
+  localparam int LinkRxLatencyDownWidth = 8;
+  localparam int LinkTrimValueLsb = 0;
+  localparam int LinkTrimValueWidth = 8;
+  localparam int LinkTrigLatencyValueLsb = 0;
+  localparam int LinkTrigLatencyValueWidth = 16;
+  localparam int LinkIntervalValueLsb = 0;
+  localparam int LinkIntervalValueWidth = 16;
+  localparam int LinkEchoCountValueLsb = 0;
+  localparam int LinkEchoCountValueWidth = 4;
+  localparam int LinkCrcErrorsUpLsb = 0;
+  localparam int LinkCrcErrorsUpWidth = 16;
+  localparam int LinkCrcErrorsDownLsb = 16;
+  localparam int LinkCrcErrorsDownWidth = 16;
 
   // envelope block
   localparam logic [7:0] RegEnvCount = 8'h00;
@@ -635,6 +736,47 @@ package kq_pkg;
   localparam int DescLengthWidth = EnvLenWidth;
   localparam int DescStretchLsb = 32;
   localparam int DescStretchWidth = StretchWidth - 1;
+
+  // ===========================================================================
+  // Chip link frames
+  // ===========================================================================
+
+  localparam int LinkWordWidth = 16;
+  localparam int LinkFrameWords = 6;
+  localparam int LinkRxLatencyWidth = 8;
+  localparam int LinkSeqWidth = 8;
+  localparam int LinkHoldWidth = 16;
+  localparam int LinkDelayWidth = 16;
+  localparam int LinkTrimWidth = 8;
+  localparam int LinkEventDepth = 4;
+  localparam int LinkTrigQueueDepth = 2;
+  localparam int LLinkWait = 4 * LinkFrameWords - 1;
+
+  localparam logic [LinkWordWidth-1:0] LinkIdleWord = 16'h0000;
+  localparam logic [11:0] LinkStartMark = 12'hd5c;
+  localparam logic [LinkWordWidth-1:0] LinkCrcPoly = 16'h1021;
+  localparam logic [LinkWordWidth-1:0] LinkCrcInit = 16'hffff;
+
+  typedef enum logic [3:0] {
+    FRAME_BEACON   = 4'h1,
+    FRAME_ECHO_REQ = 4'h2,
+    FRAME_ECHO_RSP = 4'h3,
+    FRAME_TRIGGER  = 4'h4
+  } frame_type_e;
+
+  typedef enum logic [1:0] {
+    LINK_DOWN      = 2'd0,
+    LINK_MEASURING = 2'd1,
+    LINK_ALIGNING  = 2'd2,
+    LINK_LOCKED    = 2'd3
+  } link_state_e;
+
+  // field and payload positions
+  localparam int FrameEchoSeqLsb = 0;
+  localparam int FrameEchoLatencyLsb = 8;
+  localparam int FrameBeaconSeqLsb = 8;
+  localparam int FrameTrigLinesLsb = 0;
+  localparam int FrameTrigSeqLsb = 8;
 
   // ===========================================================================
   // Types
