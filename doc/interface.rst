@@ -449,7 +449,7 @@ Offset   Name        Access  Reset   Description
 0x18     REJECTED    WC      0       RDOs rejected, saturating
 =======  ==========  ======  ======  ==================================================
 
-The feedback rules sit in the channel windows (section 3.6).
+The feedback rules sit in the channel windows (section 3.7).
 
 3.10 Statistics (0x3100)
 -----------------------
