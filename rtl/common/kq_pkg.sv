@@ -752,6 +752,19 @@ package kq_pkg;
   localparam int LinkTrigQueueDepth = 2;
   localparam int LLinkWait = 4 * LinkFrameWords - 1;
 
+  // error lanes of the link, in log lane order
+  localparam int NumLinkLanes = 7;
+  localparam int LinkLaneUpRx = 0;
+  localparam int LinkLaneDownRx = 1;
+  localparam int LinkLaneLock = 2;
+  localparam int LinkLaneDrop = 3;
+  localparam int LinkLaneTx = 4;
+  localparam int LinkLaneGap = 5;
+  localparam int LinkLaneStop = 6;
+
+  // transmit pipeline of a link port, push to ready cycle
+  localparam int LLinkPortTx = 2;
+
   localparam logic [LinkWordWidth-1:0] LinkIdleWord = 16'h0000;
   localparam logic [11:0] LinkStartMark = 12'hd5c;
   localparam logic [LinkWordWidth-1:0] LinkCrcPoly = 16'h1021;
