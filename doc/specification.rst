@@ -977,6 +977,26 @@ Stage  Register contents
 0      window start at the readout input, invalid write of a rejected RDO
 =====  ===========================================================================
 
+8.4 Channel boundaries
+----------------------
+
+Every signal between a channel and a shared unit leaves a flop on its way
+out, so that no path runs from one channel through a shared unit into another
+channel in one cycle. Most such signals pass only a short decode before the
+next flop. Two groups of paths do more, by design:
+
+* the RDO arbitration of the measurement unit, which compares the bit and
+  input of each announcement with those of every lower channel and reads the
+  busy and update-mode state of the inputs before its stage -2 register;
+* the issue engine's inputs for trigger edges, barrier release and barrier
+  failure, which feed the error-code priority and the ownership decodes in the
+  cycle they arrive.
+
+Splitting either would add a cycle to L_ANN, L_SYNC or L_BAR and so to the
+feedback latency or the trigger response. Their worst setup slack at the slow
+corner before placement is +1258.2 ps (``make synth``, full design), the
+least of any path that crosses a channel boundary.
+
 9 Memories
 ==========
 
