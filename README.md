@@ -213,6 +213,7 @@ of the netlist that was laid out.
 | `kq_sincos` | earlier RTL | 5,559 | 0 | 600.8 | +1333.9 | +25.1 | +1775.6 | +22.5 | 0 | 0 | 47.6 | 4.3 | pass |
 | `kq_skew` | 0bae760 | 3,784 | 2 | 845.1 | +584.7 | +36.2 | +877.1 | +12.4 | 0 | 0 | 64.2 | 3.2 | pass |
 | `kq_fir_leaf` | 0bae760 | 38,784 | 0 | 4520.3 | +280.0 | +135.9 | +1296.7 | +43.8 | 0 | 0 | 166.9 | 11.2 | pass |
+| `kq_integrator` | 0efcbf1 | 2,331 | 0 | 243.7 | +623.5 | +38.9 | +1427.3 | +12.4 | 0 | 0 | 30.1 | 4.2 | pass |
 
 `kq_sincos` is part of `kq_nco` and serves as the quick check of the flow. It
 was routed on RTL from before the registered channel boundaries. The corner
@@ -232,7 +233,6 @@ units should then be cut from netlists of the RTL that is released.
 | `kq_iir_syn` | 27,804 | not run. The first build, with both state loops in full, was over the limit at 47,565 cells and was stopped. The state loop had +1487.0 ps before placement |
 | `kq_ddc` | 17,466 | not run, +607.4 ps before placement |
 | `kq_ro_nco` | 10,698 | not run, +1002.4 ps before placement |
-| `kq_integrator` | 2,206 | not run, +920.9 ps before placement |
 | `kq_discriminator` | 13,075 | not run, +810.1 ps before placement |
 | `kq_charge_sense` | 25,075 | not run, +1163.1 ps before placement |
 | `kq_stats_syn` | 34,416 | not run, +1245.9 ps before placement |
