@@ -167,6 +167,7 @@ struct BenchOptions {
   int capture_channel = -1;
   std::string capture_file;
   bool verbose = false;
+  std::string regs = "sw/kq_regs.h";  // register names of the .kqt tests
 };
 
 class Bench {

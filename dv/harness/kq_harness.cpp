@@ -16,7 +16,7 @@ namespace {
 
 void usage() {
   printf(
-      "usage: kq_harness --test NAME [--seed N | --seeds FIRST:LAST] [--cases DIR]\n"
+      "usage: kq_harness --test NAME [--seed N | --seeds FIRST:LAST] [--cases DIR] [--regs FILE]\n"
       "                  [--capture CHANNEL --capture-file FILE.npy] [--limit CYCLES]\n"
       "                  [--gaps 0|1] [--backpressure 0|1] [--verbose] [+verilator+...]\n"
       "NAME is random, random_ro, random_cond, random_cap, latency, latency_cond or a .kqt file\n"
@@ -66,6 +66,8 @@ int main(int argc, char** argv) {
       for (uint64_t seed = first; seed <= last; ++seed) seeds.push_back(seed);
     } else if (arg == "--cases" && more) {
       cases = argv[++index];
+    } else if (arg == "--regs" && more) {
+      options.regs = argv[++index];
     } else if (arg == "--capture" && more && parse_number(argv[index + 1], &number) && number < 8) {
       options.capture_channel = static_cast<int>(number);
       ++index;

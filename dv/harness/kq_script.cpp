@@ -4,6 +4,9 @@
 
 #include "kq_script.h"
 
+#include "kq_regmap.h"
+
+#include <cctype>
 #include <cmath>
 #include <cstdio>
 #include <fstream>
@@ -103,7 +106,8 @@ std::string hex(uint64_t value) {
 
 class Runner {
  public:
-  explicit Runner(Bench* bench) : bench_(bench), loader_(bench) {}
+  Runner(Bench* bench, const RegisterMap* registers)
+      : bench_(bench), loader_(bench), registers_(registers) {}
   bool run(const std::vector<Line>& lines);
 
  private:
@@ -112,7 +116,9 @@ class Runner {
   int64_t value(const std::string& text);
   int64_t key(const Line& line, const std::string& name, int64_t fallback);
   bool has(const Line& line, const std::string& name) const { return line.keys.count(name) > 0; }
-  void allow(const Line& line, const std::set<std::string>& names);
+  void allow(const Line& line, const std::set<std::string>& names, bool fields = false);
+  bool fields(const Line& line, const std::string& reg, uint32_t* data, uint32_t* mask);
+  void check_mapped(const std::string& text, unsigned resp);
   unsigned resp_value(const std::string& text);
   void error(const std::string& message);
 
@@ -166,6 +172,7 @@ class Runner {
 
   Bench* bench_;
   Loader loader_;
+  const RegisterMap* registers_;
   std::map<std::string, int64_t> symbols_;
   std::vector<Deadline> deadlines_;
   std::map<std::string, std::pair<LiteHandle, MemHandle>> named_;
@@ -213,8 +220,16 @@ int64_t Runner::value(const std::string& text) {
     const std::string term = text.substr(position, end - position);
     int64_t parsed = 0;
     unsigned code = 0;
+    uint32_t address = 0;
+    std::string problem;
     if (term == "now") {
       parsed = static_cast<int64_t>(bench_->now());
+    } else if (RegisterMap::is_name(term)) {
+      if (!registers_->address(term, &address, &problem)) {
+        error(problem);
+        return 0;
+      }
+      parsed = address;
     } else if (symbols_.count(term)) {
       parsed = symbols_.at(term);
     } else if (error_code(term, &code)) {
@@ -236,9 +251,53 @@ int64_t Runner::key(const Line& line, const std::string& name, int64_t fallback)
   return found == line.keys.end() ? fallback : value(found->second);
 }
 
-void Runner::allow(const Line& line, const std::set<std::string>& names) {
+// Keys in capitals are field names, taken only where a register is named.
+void Runner::allow(const Line& line, const std::set<std::string>& names, bool fields) {
   for (const auto& [name, text] : line.keys) {
-    if (!names.count(name)) error("unknown key " + name);
+    const bool field = std::isupper(static_cast<unsigned char>(name[0]));
+    if (field && !fields) error("field " + name + " given to a command that takes no fields");
+    if (!field && !names.count(name)) error("unknown key " + name);
+  }
+}
+
+// Builds a register word from field keys, unnamed bits zero. The mask covers
+// the fields given. Returns false when the line has no field keys.
+bool Runner::fields(const Line& line, const std::string& reg, uint32_t* data, uint32_t* mask) {
+  *data = 0;
+  *mask = 0;
+  bool any = false;
+  for (const auto& [name, text] : line.keys) {
+    if (!std::isupper(static_cast<unsigned char>(name[0]))) continue;
+    any = true;
+    if (!RegisterMap::is_name(reg)) {
+      error("field " + name + " needs a register name, not " + reg);
+      return true;
+    }
+    uint32_t shift = 0;
+    uint32_t field_mask = 0;
+    std::string problem;
+    if (!registers_->field(reg, name, &shift, &field_mask, &problem)) {
+      error(problem);
+      return true;
+    }
+    int64_t item = 0;
+    if (!registers_->field_value(reg, name, text, &item)) item = value(text);
+    const uint64_t width_mask = field_mask >> shift;
+    const int64_t low = -static_cast<int64_t>((width_mask + 1) / 2);
+    if (item > static_cast<int64_t>(width_mask) || item < low) {
+      error("value " + text + " does not fit field " + name + " of " + reg);
+      return true;
+    }
+    *data |= (static_cast<uint32_t>(static_cast<uint64_t>(item) << shift)) & field_mask;
+    *mask |= field_mask;
+  }
+  return any;
+}
+
+// A named register is mapped, so DECERR means the name or the map is wrong.
+void Runner::check_mapped(const std::string& text, unsigned resp) {
+  if (RegisterMap::is_name(text) && resp == RespDecerr) {
+    error(text + " answered DECERR, so it is not a mapped register");
   }
 }
 
@@ -325,20 +384,28 @@ LiteHandle Runner::write_at(uint32_t address, uint32_t data, int64_t at) {
 // =============================================================================
 
 void Runner::do_write(const Line& line, size_t first, bool blocking) {
-  allow(line, {"strb", "resp", "within", "name", "at"});
-  if (line.words.size() != first + 2) {
-    error("write takes an address and a value");
+  allow(line, {"strb", "resp", "within", "name", "at"}, true);
+  uint32_t data = 0;
+  uint32_t mask = 0;
+  const bool named = line.words.size() > first && fields(line, line.words[first], &data, &mask);
+  if (line.words.size() != first + (named ? 1 : 2)) {
+    error(named ? "write takes a register and either a value or field values"
+                : "write takes an address and a value");
     return;
   }
-  const uint32_t address = static_cast<uint32_t>(value(line.words[first]));
-  const uint32_t data = static_cast<uint32_t>(value(line.words[first + 1]));
+  const std::string& target = line.words[first];
+  const uint32_t address = static_cast<uint32_t>(value(target));
+  if (!named) data = static_cast<uint32_t>(value(line.words[first + 1]));
   if (has(line, "at")) {
     if (!blocking) {
       error("nb write takes no at=");
       return;
     }
     LiteHandle op = write_at(address, data, key(line, "at", 0));
-    if (op && !op->dropped && !bench_->stopped()) check_resp("write " + hex(address), op->resp, line);
+    if (op && !op->dropped && !bench_->stopped()) {
+      check_resp("write " + hex(address), op->resp, line);
+      check_mapped(target, op->resp);
+    }
     return;
   }
   LiteHandle op = bench_->lite.write(address, data, static_cast<unsigned>(key(line, "strb", 0xf)));
@@ -346,16 +413,27 @@ void Runner::do_write(const Line& line, size_t first, bool blocking) {
   name(line, op, nullptr);
   if (!blocking) return;
   wait_for(op);
-  if (!op->dropped && !bench_->stopped()) check_resp("write " + hex(address), op->resp, line);
+  if (!op->dropped && !bench_->stopped()) {
+    check_resp("write " + hex(address), op->resp, line);
+    check_mapped(target, op->resp);
+  }
 }
 
 void Runner::do_read(const Line& line, size_t first, bool blocking) {
-  allow(line, {"expect", "mask", "resp", "within", "name"});
+  allow(line, {"expect", "mask", "resp", "within", "name"}, true);
   if (line.words.size() != first + 1) {
     error("read takes an address");
     return;
   }
-  const uint32_t address = static_cast<uint32_t>(value(line.words[first]));
+  const std::string& target = line.words[first];
+  uint32_t field_data = 0;
+  uint32_t field_mask = 0;
+  const bool named = fields(line, target, &field_data, &field_mask);
+  if (named && (has(line, "expect") || has(line, "mask"))) {
+    error("read takes expect= or field values, not both");
+    return;
+  }
+  const uint32_t address = static_cast<uint32_t>(value(target));
   LiteHandle op = bench_->lite.read(address);
   within(line, op, nullptr);
   name(line, op, nullptr);
@@ -363,9 +441,10 @@ void Runner::do_read(const Line& line, size_t first, bool blocking) {
   wait_for(op);
   if (op->dropped || bench_->stopped()) return;
   check_resp("read " + hex(address), op->resp, line);
-  if (has(line, "expect")) {
-    const uint32_t mask = static_cast<uint32_t>(key(line, "mask", 0xffffffff));
-    const uint32_t expected = static_cast<uint32_t>(key(line, "expect", 0));
+  check_mapped(target, op->resp);
+  if (has(line, "expect") || named) {
+    const uint32_t mask = named ? field_mask : static_cast<uint32_t>(key(line, "mask", 0xffffffff));
+    const uint32_t expected = named ? field_data : static_cast<uint32_t>(key(line, "expect", 0));
     if ((op->rdata ^ expected) & mask) {
       error("read " + hex(address) + " gave " + hex(op->rdata) + ", test expects " +
             hex(expected) + " under mask " + hex(mask));
@@ -374,16 +453,25 @@ void Runner::do_read(const Line& line, size_t first, bool blocking) {
 }
 
 void Runner::do_poll(const Line& line) {
-  allow(line, {"value", "mask", "timeout"});
-  const uint32_t address = static_cast<uint32_t>(value(line.words.at(1)));
-  const uint32_t mask = static_cast<uint32_t>(key(line, "mask", 0xffffffff));
-  const uint32_t expected = static_cast<uint32_t>(key(line, "value", 0));
+  allow(line, {"value", "mask", "timeout"}, true);
+  const std::string& target = line.words.at(1);
+  uint32_t field_data = 0;
+  uint32_t field_mask = 0;
+  const bool named = fields(line, target, &field_data, &field_mask);
+  if (named && (has(line, "value") || has(line, "mask"))) {
+    error("poll takes value= or field values, not both");
+    return;
+  }
+  const uint32_t address = static_cast<uint32_t>(value(target));
+  const uint32_t mask = named ? field_mask : static_cast<uint32_t>(key(line, "mask", 0xffffffff));
+  const uint32_t expected = named ? field_data : static_cast<uint32_t>(key(line, "value", 0));
   const uint64_t limit = static_cast<uint64_t>(key(line, "timeout", 20000));
   const uint64_t begin = bench_->cycle();
   while (!bench_->stopped()) {
     LiteHandle op = bench_->lite.read(address);
     wait_for(op);
     if (op->dropped || bench_->stopped()) return;
+    check_mapped(target, op->resp);
     if (((op->rdata ^ expected) & mask) == 0) return;
     if (bench_->cycle() - begin > limit) {
       error("poll of " + hex(address) + " timed out, last value " + hex(op->rdata));
@@ -1343,8 +1431,13 @@ int run_script(Bench* bench, const std::string& path) {
     bench->fail(problem);
     return 1;
   }
+  RegisterMap registers;
+  if (!registers.load(bench->options.regs, &problem)) {
+    bench->fail(problem);
+    return 1;
+  }
   bench->run(10);
-  Runner runner(bench);
+  Runner runner(bench, &registers);
   return runner.run(lines) ? 0 : 1;
 }
 
