@@ -88,16 +88,14 @@ def pair(low, high):
 def write_test(path, capture):
     lines = []
     for channel in (0, 1):
-        base = 0x1000 + 0x100 * channel
-        lines += [f"write 0x{base:04x} 1", f"write 0x{base + 0x10:04x} {SLEW}"]
-    base = 0x1100
+        lines += [f"write CH[{channel}].CTRL MODE=DC", f"write CH[{channel}].SLEW {SLEW}"]
     taps = FIR_TAPS + [0] * (16 - len(FIR_TAPS))
     for index in range(8):
-        lines.append(f"write 0x{base + 0xA0 + 4 * index:04x} 0x{pair(taps[2 * index], taps[2 * index + 1]):08x}")
-    for number, (decays, gains) in enumerate(SECTIONS):
+        lines.append(f"write CH[1].FIR_I[{index}] 0x{pair(taps[2 * index], taps[2 * index + 1]):08x}")
+    for number, (decays, gains) in enumerate(SECTIONS, start=1):
         for p in range(LANES):
-            lines.append(f"write 0x{base + 0x50 + 0x20 * number + 4 * p:04x} {decays[p]}")
-            lines.append(f"write 0x{base + 0x60 + 0x20 * number + 4 * p:04x} 0x{gains[p] & 0x3FFFFFFF:08x}")
+            lines.append(f"write CH[1].IIR_D{number}[{p}] {decays[p]}")
+            lines.append(f"write CH[1].IIR_B{number}[{p}] 0x{gains[p] & 0x3FFFFFFF:08x}")
     for channel in (0, 1):
         lines += [f"prog ch={channel} bank=0",
                   "  wait dur=10",
