@@ -18,8 +18,8 @@ namespace kq {
 namespace {
 
 // Names with these endings are fields, reset values, limits or bases.
-const char* const NotRegisters[] = {"_SHIFT", "_MASK", "_RESET", "_BASE", "_BASE0",
-                                    "_SPAN",  "_MAX",  "_MIN",   "_BITS"};
+const char* const NotRegisters[] = {"_SHIFT", "_MASK", "_RESET", "_BASE",
+                                    "_BASE0", "_SPAN", "_MAX",   "_MIN"};
 
 bool ends_with(const std::string& text, const std::string& tail) {
   return text.size() >= tail.size() && text.compare(text.size() - tail.size(), tail.size(), tail) == 0;
