@@ -773,6 +773,16 @@ The discrimination set selects the rotation, threshold, shifts and weight base
 of reflectometry and the filter length, dwell and polarity of charge sensing.
 The input's mode (reflectometry or charge sensing) is a register of the input.
 
+An RDO takes the values of its set in its start cycle *S*. Unlike most
+registers (section 2), a set register takes a write in the cycle *C* + 1 in
+which the write reaches it, so an RDO that starts in cycle *S* uses every set
+value written in cycle *S* - 2 or earlier. A write accepted from *S* - 1 to
+*W* - 1 is refused by the lock (section 9.3) and leaves the old value, and a
+later write is used by later RDOs only. The readout NCO advances by the new 2
+``rinc`` from cycle *C* + L_REG on, so a frequency written in *S* - 3 is used
+from cycle *S* and one written in *S* - 2 from cycle *S* + 1, both before the
+window opens.
+
 7.2 Reflectometry
 -----------------
 

@@ -125,6 +125,11 @@ log records with the model, and fails on any assertion of the bound checkers.
      - Host-update mode entered in each cycle from eight cycles before an
        RDO's start to two after it and around the end of its window, and
        RO_DELAY written at the edges of the window's lock.
+   * - ``top_ro_set_edge``
+     - The readout NCO frequency, a rotation, threshold, output shift, weight
+       base and charge set written three, two and one cycle before an RDO's
+       start. The first two are used by the RDO, the third is refused and
+       the RDO runs on the old value.
    * - ``top_random``, ``top_random_ro``
      - Random programs on eight channels with host traffic, and with readout.
    * - ``sw_header``

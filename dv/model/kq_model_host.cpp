@@ -138,7 +138,9 @@ unsigned Model::write_refusal(uint32_t address, uint32_t data, unsigned strobe) 
 }
 
 // A write is judged in C + 1 and a refusal is logged with the time of the
-// decision. MODE and RO_DELAY change here, every other register in C + 3.
+// decision. MODE, RO_DELAY and the discrimination sets change here, every
+// other register in C + 3, so a set written in S - 2 is taken by the RDO that
+// starts in S.
 void Model::judge_write(PendingWrite& write) {
   write.judged = true;
   write.refusal = write_refusal(write.address, write.data, write.strobe);
@@ -150,7 +152,7 @@ void Model::judge_write(PendingWrite& write) {
   const uint32_t offset = write.address & 0xff;
   if (readout_mapped(write.address) && write.address >= RegReadoutBase &&
       write.address < RegReadoutBase + NumInputs * RegReadoutSpan &&
-      (offset == RegRoMode || offset == RegRoDelay)) {
+      (offset == RegRoMode || offset == RegRoDelay || offset >= RegRoSetBase)) {
     readout_setting(inputs_[(write.address - RegReadoutBase) / RegReadoutSpan], offset,
                     write.data);
   }

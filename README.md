@@ -326,10 +326,6 @@ full netlist count as failed when they cannot run.
   it is not known yet which side is wrong. `random_cap` seed 39: the model
   places the MEM_LOCKED records of several refused beats of one burst in one
   cycle and counts drops that the RTL does not make.
-* The specification does not give the cycle from which an RDO that starts in
-  cycle *S* uses a readout NCO frequency, rotation, threshold, shift, weight
-  base or charge set written two or three cycles before *S*. The model applies
-  such a write in cycle *C* + 3 and no test covers the edge.
 * The capture interrupt causes are not compared by the top-level model, and
   the effect of turning a raw stream off in the middle of a window is not
   specified, so the random capture test only turns streams on.
