@@ -22,7 +22,7 @@ TABLE = "dv/mutants/mutants.tsv"
 TESTS = "dv/tests/tests.list"
 WORK = Path("build/mutants")
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "kind", "status", "context"]
-COPIED = ["rtl", "dv", "scripts"]
+COPIED = ["rtl", "dv", "scripts", "sw"]
 BUILD_FAILED = 3
 
 # =============================================================================
