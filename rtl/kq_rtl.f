@@ -26,6 +26,8 @@ rtl/issue/kq_barrier.sv
 rtl/nco/kq_sincos_rom.sv
 rtl/nco/kq_sincos.sv
 rtl/nco/kq_nco.sv
+rtl/env/kq_env_interp.sv
+rtl/env/kq_env_mix.sv
 rtl/env/kq_env.sv
 rtl/env/kq_env_mem.sv
 rtl/env/kq_env_host.sv

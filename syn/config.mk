@@ -146,7 +146,7 @@ export PRE_GLOBAL_ROUTE_TCL = $(KQ_SYN_DIR)/pnr_repair.tcl
 # cut from the netlists of make synth, under the name of their module.
 KQ_PNR_RTL_UNITS     = kq_sincos kq_qmc kq_fir_leaf kq_iir_syn kq_skew \
                        kq_ro_nco kq_ddc kq_integrator kq_discriminator kq_charge_sense \
-                       kq_stats_syn
+                       kq_stats_syn kq_env_interp kq_env_mix
 KQ_PNR_CHANNEL_UNITS = kq_prog_fetch kq_decode kq_issue kq_nco kq_env_mem kq_ch_regs
 KQ_PNR_TOP_UNITS     = kq_host_regs kq_reg_xbar kq_mem_port kq_errlog kq_timebase \
                        kq_trigger kq_barrier kq_env_host kq_meas kq_capture
@@ -163,8 +163,8 @@ KQ_PNR_TOP_UNITS     = kq_host_regs kq_reg_xbar kq_mem_port kq_errlog kq_timebas
 #   Its register block and weight memory have interface ports and no layout.
 #   kq_stats (79,496) is laid out as kq_stats_syn, with counters and sums for
 #   the lower KQ_STATS_COUNTED_BITS result bits only (34,416 cells at 8).
-#   kq_env (42,589) is not laid out. It has no submodule with flat ports to
-#   split off and no parameter that shrinks it.
+#   kq_env (42,589) is split into kq_env_interp and kq_env_mix, each
+#   synthesized from the RTL.
 #   The window registers of kq_fir and the glue of kq_cond and kq_ro_demod
 #   stay with no layout of their own.
 

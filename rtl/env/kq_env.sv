@@ -16,96 +16,7 @@ module kq_env
 );
 
   // ===========================================================================
-  // Widths
-  // ===========================================================================
-
-  localparam int OffsetWidth = $clog2(EnvPerLine);
-  localparam int SelectWidth = $clog2(2 * EnvPerLine);
-  localparam int RemWidth = $clog2(MaxStretch);
-  localparam int StepWidth = $clog2(Lanes + 1);
-  localparam int RoomWidth = $clog2(EnvWindow);
-  localparam int MultipleWidth = StretchWidth + StepWidth;
-  localparam int RecipWidth = EnvFracWidth + 1;
-  localparam int DiffWidth = EnvSampleWidth + 1;
-  localparam int InterpWidth = DiffWidth + EnvFracWidth + 1;
-  localparam int ScaleWidth = AmpWidth + EnvScaleWidth;
-  localparam int MixWidth = SampleWidth + SincosWidth;
-  localparam int SpanWidth = SlewWidth + 2;
-  localparam int LevelWidth = SpanWidth + 2;
-
-  localparam int InterpShift = EnvFracWidth;
-  localparam int ScaleShift = 15;
-  localparam int MixShift = 17;
-
-  localparam logic [RoomWidth-1:0] MaxRoom = RoomWidth'(EnvWindow - 1);
-  localparam logic signed [EnvScaleWidth-1:0] FlatLevel = EnvScaleWidth'(1 << 15);
-
-  typedef struct packed {
-    logic [StepWidth-1:0] step;
-    logic [RemWidth-1:0]  rem;
-  } split_t;
-
-  // ===========================================================================
-  // Arithmetic helpers
-  // ===========================================================================
-
-  // (rem + offset) divided by the stretch, with rem below the stretch
-  function automatic split_t split_lane(input logic [RemWidth-1:0] rem,
-                                        input logic [StepWidth-1:0] offset,
-                                        input logic [StretchWidth-1:0] stretch);
-    logic   [MultipleWidth-1:0] total;
-    logic   [MultipleWidth-1:0] multiple[Lanes+1];
-    split_t                     result;
-
-    total = MultipleWidth'(rem) + MultipleWidth'(offset);
-    for (int m = 0; m <= Lanes; m++) begin
-      multiple[m] = MultipleWidth'(m) * MultipleWidth'(stretch);
-    end
-
-    result.step = '0;
-    for (int m = 1; m <= Lanes; m++) begin
-      if (total >= multiple[m]) begin
-        result.step = StepWidth'(m);
-      end
-    end
-    result.rem = RemWidth'(total - multiple[result.step]);
-    return result;
-  endfunction
-
-  // round(65536 / s), ties up
-  function automatic logic [RecipWidth-1:0] reciprocal(input logic [StretchWidth-1:0] stretch);
-    case (stretch)
-      5'd1:    return 17'd65536;
-      5'd2:    return 17'd32768;
-      5'd3:    return 17'd21845;
-      5'd4:    return 17'd16384;
-      5'd5:    return 17'd13107;
-      5'd6:    return 17'd10923;
-      5'd7:    return 17'd9362;
-      5'd8:    return 17'd8192;
-      5'd9:    return 17'd7282;
-      5'd10:   return 17'd6554;
-      5'd11:   return 17'd5958;
-      5'd12:   return 17'd5461;
-      5'd13:   return 17'd5041;
-      5'd14:   return 17'd4681;
-      5'd15:   return 17'd4369;
-      default: return 17'd4096;
-    endcase
-  endfunction
-
-  function automatic logic signed [SampleWidth-1:0] saturate(
-      input logic signed [ScaleWidth:0] value);
-    if (value > (ScaleWidth + 1)'(32767)) begin
-      return 16'sh7fff;
-    end else if (value < -(ScaleWidth + 1)'(32768)) begin
-      return 16'sh8000;
-    end
-    return value[SampleWidth-1:0];
-  endfunction
-
-  // ===========================================================================
-  // Stage 0: envelope position and memory request
+  // Control
   // ===========================================================================
 
   env_desc_t desc;
@@ -116,367 +27,57 @@ module kq_env
   assign desc    = ctrl.ctrl.env;
   assign restart = ctrl.ctrl.env_restart;
   assign active  = ctrl.ctrl.active;
-  assign live    = active && ctrl.ctrl.on;
-
-  // Position of lane 0 in the next cycle, used when it does not restart
-  logic                      flat_q;
-  logic   [StretchWidth-1:0] stretch_q;
-  logic   [    RemWidth-1:0] rem_q;
-  logic   [EnvAddrWidth-1:0] addr_q;
-  logic   [EnvAddrWidth-1:0] last_q;
-
-  // restart from sample 0
-  logic   [ EnvLenWidth-1:0] span_new;
-  split_t                    advance_new;
-  logic   [   StepWidth-1:0] step_new;
-  logic   [EnvAddrWidth-1:0] addr_next_new;
-  logic   [EnvAddrWidth-1:0] last_new;
-
-  assign span_new = desc.length - 1'b1;
-  assign advance_new = split_lane('0, StepWidth'(Lanes), desc.stretch);
-  assign step_new      = (EnvLenWidth'(advance_new.step) > span_new) ? span_new[StepWidth-1:0]
-                                                                     : advance_new.step;
-  assign addr_next_new = desc.start + EnvAddrWidth'(step_new);
-  assign last_new = desc.start + span_new[EnvAddrWidth-1:0];
-
-  // carry on, holding the last sample
-  split_t                    advance_hold;
-  logic   [  EnvAddrWidth:0] reach;
-  logic   [EnvAddrWidth-1:0] addr_next_hold;
-
-  assign advance_hold   = split_lane(rem_q, StepWidth'(Lanes), stretch_q);
-  assign reach          = {1'b0, addr_q} + (EnvAddrWidth + 1)'(advance_hold.step);
-  assign addr_next_hold = (reach > {1'b0, last_q}) ? last_q : reach[EnvAddrWidth-1:0];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      flat_q    <= 1'b1;
-      stretch_q <= StretchWidth'(1);
-      rem_q     <= '0;
-      addr_q    <= '0;
-      last_q    <= '0;
-    end else if (restart) begin
-      flat_q    <= desc.flat;
-      stretch_q <= desc.stretch;
-      rem_q     <= advance_new.rem;
-      addr_q    <= addr_next_new;
-      last_q    <= last_new;
-    end else begin
-      rem_q  <= advance_hold.rem;
-      addr_q <= addr_next_hold;
-    end
-  end
-
-  // this cycle
-  logic                    flat_now;
-  logic [StretchWidth-1:0] stretch_now;
-  logic [    RemWidth-1:0] rem_now;
-  logic [EnvAddrWidth-1:0] addr_now;
-  logic [EnvAddrWidth-1:0] distance_hold;
-  logic [   RoomWidth-1:0] room_now;
-
-  assign flat_now      = restart ? desc.flat : flat_q;
-  assign stretch_now   = restart ? desc.stretch : stretch_q;
-  assign rem_now       = restart ? '0 : rem_q;
-  assign addr_now      = restart ? desc.start : addr_q;
-  assign distance_hold = last_q - addr_q;
-
-  always_comb begin
-    if (restart) begin
-      room_now = (span_new > EnvLenWidth'(MaxRoom)) ? MaxRoom : span_new[RoomWidth-1:0];
-    end else begin
-      room_now = (distance_hold > EnvAddrWidth'(MaxRoom)) ? MaxRoom : distance_hold[RoomWidth-1:0];
-    end
-  end
-
-  // The request leaves in stage 0 through the restart mux only, because the line address of a
-  // continuing envelope is computed a cycle ahead. Its data returns in stage 2.
-  assign env_rd.rd_valid = live && !flat_now;
-  assign env_rd.rd_line  = addr_now[EnvAddrWidth-1:OffsetWidth];
-
-  // ===========================================================================
-  // Stage 1: lane index and remainder
-  // ===========================================================================
-
-  split_t                    lane_now   [Lanes];
-  logic   [   StepWidth-1:0] step_s1    [Lanes];
-  logic   [    RemWidth-1:0] rem_s1     [Lanes];
-  logic   [ OffsetWidth-1:0] offset_s1;
-  logic   [   RoomWidth-1:0] room_s1;
-  logic   [StretchWidth-1:0] stretch_s1;
-
-  always_comb begin
-    for (int k = 0; k < Lanes; k++) begin
-      lane_now[k] = split_lane(rem_now, StepWidth'(k), stretch_now);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < Lanes; k++) begin
-      step_s1[k] <= lane_now[k].step;
-      rem_s1[k]  <= lane_now[k].rem;
-    end
-    offset_s1  <= addr_now[OffsetWidth-1:0];
-    room_s1    <= room_now;
-    stretch_s1 <= stretch_now;
-  end
-
-  // ===========================================================================
-  // Control pipeline
-  // ===========================================================================
-
-  logic [9:1] mask_pipe;
-  logic [4:1] live_pipe;
-  logic [2:1] flat_pipe;
-  logic signed [AmpWidth-1:0] amp_pipe[1:5];
 
   // Masked cycles count as off, so the level y is also zero when the next run starts.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mask_pipe <= '1;
-      live_pipe <= '0;
-      flat_pipe <= '1;
-    end else begin
-      mask_pipe <= {mask_pipe[8:1], !active};
-      live_pipe <= {live_pipe[3:1], live};
-      flat_pipe <= {flat_pipe[1], flat_now};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    amp_pipe[1] <= ctrl.ctrl.amp;
-    for (int stage = 2; stage <= 5; stage++) begin
-      amp_pipe[stage] <= amp_pipe[stage-1];
-    end
-  end
+  assign live = active && ctrl.ctrl.on;
 
   // ===========================================================================
-  // Stage 2: fraction and window selects (memory read)
+  // Interpolator
   // ===========================================================================
 
-  logic [EnvFracWidth-1:0] frac_s2[Lanes];
-  logic [ SelectWidth-1:0] low_s2 [Lanes];
-  logic [ SelectWidth-1:0] high_s2[Lanes];
+  logic                                live_s4;
+  logic [Lanes-1:0][EnvScaleWidth-1:0] envelope;
 
-  // Note that r * R(s) stays below 2^16 for every stretch, so the top bit is dropped.
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < Lanes; k++) begin
-      frac_s2[k] <= EnvFracWidth'(rem_s1[k] * reciprocal(stretch_s1));
-      low_s2[k] <= SelectWidth'(offset_s1) +
-          SelectWidth'((RoomWidth'(step_s1[k]) > room_s1) ? room_s1 : RoomWidth'(step_s1[k]));
-      high_s2[k] <= SelectWidth'(offset_s1) +
-          SelectWidth'((RoomWidth'(step_s1[k]) >= room_s1) ? room_s1
-                                                           : RoomWidth'(step_s1[k] + 1'b1));
-    end
-  end
-
-  // ===========================================================================
-  // Stage 3: window samples and slopes
-  // ===========================================================================
-
-  logic        [ 2*EnvPerLine-1:0][EnvSampleWidth-1:0] line_pair;
-
-  logic signed [EnvScaleWidth-1:0]                     base_s3   [Lanes];
-  logic signed [    DiffWidth-1:0]                     diff_s3   [Lanes];
-  logic        [ EnvFracWidth-1:0]                     frac_s3   [Lanes];
-
-  assign line_pair = env_rd.rd_data;
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < Lanes; k++) begin
-      if (flat_pipe[2]) begin
-        base_s3[k] <= FlatLevel;
-        diff_s3[k] <= '0;
-      end else begin
-        base_s3[k] <= EnvScaleWidth'($signed(line_pair[low_s2[k]]));
-        diff_s3[k] <= DiffWidth'($signed(
-            line_pair[high_s2[k]]
-        )) - DiffWidth'($signed(
-            line_pair[low_s2[k]]
-        ));
-      end
-      frac_s3[k] <= frac_s2[k];
-    end
-  end
+  kq_env_interp u_interp (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .desc    (desc),
+      .restart (restart),
+      .live    (live),
+      .rd_valid(env_rd.rd_valid),
+      .rd_line (env_rd.rd_line),
+      .rd_data (env_rd.rd_data),
+      .live_s4 (live_s4),
+      .envelope(envelope)
+  );
 
   // ===========================================================================
-  // Stage 4: interpolation products
+  // Slew limiter and mixer
   // ===========================================================================
 
-  logic signed [  InterpWidth-1:0] interp_s4[Lanes];
-  logic signed [EnvScaleWidth-1:0] base_s4  [Lanes];
+  logic [Lanes-1:0][SampleWidth-1:0] mix_i;
+  logic [Lanes-1:0][SampleWidth-1:0] mix_q;
+  logic                              mix_zero;
 
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < Lanes; k++) begin
-      interp_s4[k] <= InterpWidth'(diff_s3[k]) * InterpWidth'($signed({1'b0, frac_s3[k]}));
-      base_s4[k]   <= base_s3[k];
-    end
-  end
+  kq_env_mix u_mix (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .active  (active),
+      .live_s4 (live_s4),
+      .amp     (ctrl.ctrl.amp),
+      .dc_mode (dc_mode),
+      .slew    (slew),
+      .envelope(envelope),
+      .cosine  (phasor.i),
+      .sine    (phasor.q),
+      .out_i   (mix_i),
+      .out_q   (mix_q),
+      .zero    (mix_zero)
+  );
 
-  // ===========================================================================
-  // Stage 5: envelope samples
-  // ===========================================================================
-
-  logic signed [EnvScaleWidth-1:0] envelope_s5 [Lanes];
-  logic signed [  InterpWidth-1:0] interp_round[Lanes];
-
-  always_comb begin
-    for (int k = 0; k < Lanes; k++) begin
-      interp_round[k] = (interp_s4[k] + InterpWidth'(1 << (InterpShift - 1))) >>> InterpShift;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < Lanes; k++) begin
-      if (live_pipe[4]) begin
-        envelope_s5[k] <= base_s4[k] + EnvScaleWidth'(interp_round[k]);
-      end else begin
-        envelope_s5[k] <= '0;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Stage 5: DC levels
-  // ===========================================================================
-
-  logic        [ SpanWidth-1:0] span_q       [Lanes];
-  logic                         no_limit_q;
-  logic signed [  AmpWidth-1:0] level_s5     [Lanes];
-  logic signed [LevelWidth-1:0] held;
-  logic signed [LevelWidth-1:0] target;
-  logic signed [LevelWidth-1:0] floor_level  [Lanes];
-  logic signed [LevelWidth-1:0] ceiling_level[Lanes];
-  logic signed [LevelWidth-1:0] limited      [Lanes];
-
-  // The slew register only changes while the channel is idle, so it is sampled freely.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      no_limit_q <= 1'b1;
-      for (int k = 0; k < Lanes; k++) begin
-        span_q[k] <= '0;
-      end
-    end else begin
-      no_limit_q <= (slew == '0);
-      for (int k = 0; k < Lanes; k++) begin
-        span_q[k] <= SpanWidth'(k + 1) * SpanWidth'(slew);
-      end
-    end
-  end
-
-  // Lane 3 closes the loop: its level is the held level y of the next cycle.
-  assign held   = LevelWidth'(level_s5[Lanes-1]);
-  assign target = LevelWidth'(amp_pipe[4]);
-
-  always_comb begin
-    for (int k = 0; k < Lanes; k++) begin
-      floor_level[k]   = held - LevelWidth'(span_q[k]);
-      ceiling_level[k] = held + LevelWidth'(span_q[k]);
-      if (target < floor_level[k]) begin
-        limited[k] = floor_level[k];
-      end else if (target > ceiling_level[k]) begin
-        limited[k] = ceiling_level[k];
-      end else begin
-        limited[k] = target;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < Lanes; k++) begin
-      if (!rst_n || !live_pipe[4]) begin
-        level_s5[k] <= '0;
-      end else if (no_limit_q) begin
-        level_s5[k] <= amp_pipe[4];
-      end else begin
-        level_s5[k] <= limited[k][AmpWidth-1:0];
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Stage 6: amplitude products
-  // ===========================================================================
-
-  logic signed [ScaleWidth-1:0]                  product_s6[Lanes];
-  logic signed [     Lanes-1:0][SincosWidth-1:0] cos_s6;
-  logic signed [     Lanes-1:0][SincosWidth-1:0] sin_s6;
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < Lanes; k++) begin
-      product_s6[k] <= ScaleWidth'(dc_mode ? level_s5[k] : amp_pipe[5]) *
-          ScaleWidth'(envelope_s5[k]);
-    end
-    cos_s6 <= phasor.i;
-    sin_s6 <= phasor.q;
-  end
-
-  // ===========================================================================
-  // Stage 7: scaled amplitude m
-  // ===========================================================================
-
-  // In DC mode m is already the I sample, so stages 8 and 9 only delay it.
-  logic signed [SampleWidth-1:0]                  scaled_s7[Lanes];
-  logic signed [      Lanes-1:0][SincosWidth-1:0] cos_s7;
-  logic signed [      Lanes-1:0][SincosWidth-1:0] sin_s7;
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < Lanes; k++) begin
-      scaled_s7[k] <= saturate(((ScaleWidth + 1)'(product_s6[k]) +
-                                (ScaleWidth + 1)'(1 << (ScaleShift - 1))) >>> ScaleShift);
-    end
-    cos_s7 <= cos_s6;
-    sin_s7 <= sin_s6;
-  end
-
-  // ===========================================================================
-  // Stage 8: mixing products
-  // ===========================================================================
-
-  logic signed [   MixWidth-1:0] mix_i_s8 [Lanes];
-  logic signed [   MixWidth-1:0] mix_q_s8 [Lanes];
-  logic signed [SampleWidth-1:0] scaled_s8[Lanes];
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < Lanes; k++) begin
-      mix_i_s8[k]  <= MixWidth'(scaled_s7[k]) * MixWidth'($signed(cos_s7[k]));
-      mix_q_s8[k]  <= MixWidth'(scaled_s7[k]) * MixWidth'($signed(sin_s7[k]));
-      scaled_s8[k] <= scaled_s7[k];
-    end
-  end
-
-  // ===========================================================================
-  // Stage 9: rounded I and Q
-  // ===========================================================================
-
-  logic signed [SampleWidth-1:0] i_s9[Lanes];
-  logic signed [SampleWidth-1:0] q_s9[Lanes];
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < Lanes; k++) begin
-      if (!rst_n || mask_pipe[8]) begin
-        i_s9[k] <= '0;
-        q_s9[k] <= '0;
-      end else if (dc_mode) begin
-        i_s9[k] <= scaled_s8[k];
-        q_s9[k] <= '0;
-      end else begin
-        i_s9[k] <= saturate(
-            (ScaleWidth + 1)'((mix_i_s8[k] + MixWidth'(1 << (MixShift - 1))) >>> MixShift)
-        );
-        q_s9[k] <= saturate(
-            (ScaleWidth + 1)'((mix_q_s8[k] + MixWidth'(1 << (MixShift - 1))) >>> MixShift)
-        );
-      end
-    end
-  end
-
-  for (genvar k = 0; k < Lanes; k++) begin : g_out
-    assign out.i[k] = i_s9[k];
-    assign out.q[k] = q_s9[k];
-  end
-
-  assign out.zero  = mask_pipe[9];
-  assign out.clear = mask_pipe[9];
+  assign out.i     = mix_i;
+  assign out.q     = mix_q;
+  assign out.zero  = mix_zero;
+  assign out.clear = mix_zero;
 
 endmodule
