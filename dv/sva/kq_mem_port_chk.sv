@@ -407,6 +407,6 @@ bind kq_mem_port kq_mem_port_chk #(
     .response_reset   (response_reset),
     .err_valid        (err.valid),
     .err_code         (err.code),
-    .write_outstanding(write_outstanding),
-    .read_outstanding (read_outstanding)
+    .write_outstanding(u_write.write_outstanding),
+    .read_outstanding (u_read.read_outstanding)
 );

@@ -11,7 +11,7 @@ depth 22
 abc bmc3
 
 [script]
-read_slang -G CheckReads=0 --top kq_mem_port_formal kq_pkg.sv kq_mem_if.sv kq_err_if.sv kq_fifo.sv kq_mem_beat.sv kq_mem_gather.sv kq_mem_port.sv kq_mem_port_formal.sv
+read_slang -G CheckReads=0 --top kq_mem_port_formal kq_pkg.sv kq_mem_if.sv kq_err_if.sv kq_fifo.sv kq_mem_beat.sv kq_mem_gather.sv kq_mem_write.sv kq_mem_read.sv kq_mem_port.sv kq_mem_port_formal.sv
 prep -top kq_mem_port_formal
 
 [files]
@@ -21,5 +21,7 @@ prep -top kq_mem_port_formal
 ../../../rtl/common/kq_fifo.sv
 ../../../rtl/host/kq_mem_beat.sv
 ../../../rtl/host/kq_mem_gather.sv
+../../../rtl/host/kq_mem_write.sv
+../../../rtl/host/kq_mem_read.sv
 ../../../rtl/host/kq_mem_port.sv
 kq_mem_port_formal.sv
