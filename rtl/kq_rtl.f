@@ -28,6 +28,8 @@ rtl/issue/kq_barrier.sv
 rtl/nco/kq_sincos_rom.sv
 rtl/nco/kq_sincos.sv
 rtl/nco/kq_nco.sv
+rtl/env/kq_env_interp.sv
+rtl/env/kq_env_mix.sv
 rtl/env/kq_env.sv
 rtl/env/kq_env_mem.sv
 rtl/env/kq_env_host.sv
@@ -43,6 +45,8 @@ rtl/host/kq_host_regs.sv
 rtl/host/kq_reg_xbar.sv
 rtl/host/kq_mem_beat.sv
 rtl/host/kq_mem_gather.sv
+rtl/host/kq_mem_write.sv
+rtl/host/kq_mem_read.sv
 rtl/host/kq_mem_port.sv
 rtl/periph/kq_timebase.sv
 rtl/periph/kq_trigger.sv
