@@ -21,6 +21,10 @@ rtl/common/kq_sync2.sv
 rtl/common/kq_fifo.sv
 rtl/common/kq_ram_sp.sv
 rtl/common/kq_ram_1r1w.sv
+rtl/link/kq_link_crc.sv
+rtl/link/kq_link_rx.sv
+rtl/link/kq_link_tx.sv
+rtl/link/kq_link_port.sv
 rtl/fetch/kq_prog_fetch.sv
 rtl/fetch/kq_decode.sv
 rtl/issue/kq_issue.sv
