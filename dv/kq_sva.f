@@ -24,6 +24,7 @@ dv/sva/kq_capture_chk.sv
 dv/sva/kq_cap_admit_chk.sv
 dv/sva/kq_cap_rule_chk.sv
 dv/sva/kq_axi_master_chk.sv
+dv/sva/kq_link_port_chk.sv
 dv/sva/kq_cover_top.sv
 dv/sva/kq_cover_cond.sv
 dv/sva/kq_cover_readout.sv
@@ -34,3 +35,4 @@ dv/sva/kq_cover_issue.sv
 dv/sva/kq_cover_errlog.sv
 dv/sva/kq_cover_trigger.sv
 dv/sva/kq_cover_decode.sv
+dv/sva/kq_cover_link_port.sv
