@@ -1543,9 +1543,9 @@ The DOWN port of every chip answers each ECHO_REQ with an ECHO_RSP that carries
 the request's sequence number, the port's own receive latency and the hold.
 The hold is the number of cycles from the arrival of the request's start word
 to the departure of the reply's start word, saturating at 0xffff. The reply is
-ready L_LINK_ECHO cycles after the request's start word arrived, and a request
-that arrives while a reply is still waiting replaces it. The latency and the
-hold are taken in the cycle the reply's start word is sent.
+ready L_LINK_ECHO cycles after the request's start word arrived, and a reply
+that is still unsent when the next one is ready is replaced by it. The latency
+and the hold are taken in the cycle the reply's start word is sent.
 
 A reply to the outstanding request gives RTT = count - hold. With *r_up* the
 follower's UP receive latency in the cycle the reply arrives and *r_down* the
@@ -1681,11 +1681,16 @@ port starts the first of the following that applies.
 3. A ready ECHO_RSP, ECHO_REQ or BEACON, in this order.
 4. Otherwise the idle word.
 
-A stream of triggers can therefore delay the other frames by one frame slot
-and never starve them. A BEACON's payload is the sequence number of the last
-TRIGGER sent on the port plus one. On a follower, the value from its expected
-number is used until it sends its first TRIGGER after entering LOCKED. So a
-BEACON never announces a number whose TRIGGER has not yet left the port.
+No frame counts as sent after ``rst_n``. ECHO_RSP, ECHO_REQ and BEACON have
+one waiting place each, so a frame of one of them that is still unsent when
+the next one is ready is replaced by it. A stream of triggers can therefore
+delay the other frames by one frame slot and never starve them.
+
+A BEACON's payload is the sequence number of the last TRIGGER sent on the port
+plus one. On a follower, the value from its expected number is used until it
+sends its first TRIGGER after entering LOCKED. A TRIGGER whose start word is
+sent in the cycle after the expected number is taken counts as sent after it.
+So a BEACON never announces a number whose TRIGGER has not yet left the port.
 
 With BEACON_INTERVAL and ECHO_INTERVAL at least 256 cycles, at most one
 BEACON and one ECHO_RSP can pass a TRIGGER on a DOWN port, and at most one
