@@ -129,6 +129,35 @@ log records with the model, and fails on any assertion of the bound checkers.
      - Random programs on eight channels with host traffic, and with readout.
    * - ``sw_header``
      - The register header against the register map.
+   * - ``link_port``
+     - Two chip link ports back to back through a line with bit flips and
+       receive valid drops (section 2.1).
+
+2.1 Link port
+-------------
+
+The link port bench connects an UP port and a DOWN port through a delay line
+of 1 to 39 cycles in each direction. The line flips single bits and drops the
+receive valid for runs of 1 to 20 cycles, and the receive latency changes only
+while valid is low. Both ports get TRIGGER, BEACON and ECHO_REQ pushes and
+sequence loads at rates that change every 4,096 cycles, with a quarter of the
+phases pushing a TRIGGER whenever the queue has room. The time base steps by
+one and is now and then loaded with a random value.
+
+The bench holds its own model of the port, written from the frame format, the
+echo rules and the transmit order of the specification. In every cycle it
+compares the transmit word of each port, ``trig_full``, the registered receive
+valid and latency, and every frame report in its cycle *a* + L_LINK_CHECK - 1
+with type, field, payload, arrival time and echo count. The checks include
+the ready cycles of every frame kind, the ECHO_RSP hold and latency, the
+BEACON stamp and sequence number, and CRC errors and cut frames at the
+receiver. A stretch of 70,000 cycles without ECHO_REQ saturates the echo
+count. Each seed runs 400,000 cycles with rare resets, and the bench fails
+when any of its counters of frame kinds, faults and order cases stays below
+20.
+
+A reply waits at most two frame slots, so the hold never saturates at 0xffff
+in this bench, and its saturation is checked by neither simulation nor proof.
 
 3 Formal proofs
 ===============
@@ -237,6 +266,23 @@ The proofs are listed below with their last result.
      - unbounded (k-induction, 2)
      - PASS
 
+   * - ``kq_link_tx``
+     - Frames leave whole with the right CRC, idle words between them, and a
+       start word only after the last word of the frame before. A waiting
+       BEACON, ECHO_REQ or ECHO_RSP starts within 2 x 6 cycles of its ready
+       cycle and never before it.
+     - Package sizes. The trigger queue is never pushed while full, and a
+       slot is pushed only while the other two are empty.
+     - unbounded
+     - PASS
+   * - ``kq_link_tx_crc``
+     - Word 5 of every frame is the CRC of words 0 to 4.
+     - As ``kq_link_tx``. The proof computes its CRC with the same step
+       module as the transmitter, so the link port bench checks the step
+       against its own reference.
+     - unbounded (k-induction, 10)
+     - PASS
+
 The memory port proofs are bounded because neither engine closed the
 unbounded proof of the whole port, and no strengthening invariants for a
 k-induction have been written yet. The check that a B waits for its burst
@@ -325,6 +371,12 @@ full run.
      - A trigger glitch one cycle shorter than the filter.
      - 1
      - none
+   * - ``kq_cover_link_port``
+     - A CRC error, a frame cut by the receive valid, a saturated echo count,
+       a full trigger queue, a BEACON, ECHO_REQ or ECHO_RSP sent ahead of a
+       ready TRIGGER, a BEACON right after a TRIGGER and a replaced ECHO_RSP.
+     - 7
+     - not yet run under ``make coverage``
 
 Condition 3 is illegal and halts at the issue decision. A condition field on
 RDO, WAIT, SYNC, BAR or END is a reserved bit, so the decoder halts the word
