@@ -376,7 +376,8 @@ full run.
        a full trigger queue, a BEACON, ECHO_REQ or ECHO_RSP sent ahead of a
        ready TRIGGER, a BEACON right after a TRIGGER and a replaced ECHO_RSP.
      - 7
-     - not yet run under ``make coverage``
+     - none in a coverage build of ``link_port`` with seed 1 (``make
+       coverage`` not yet run with them)
 
 Condition 3 is illegal and halts at the issue decision. A condition field on
 RDO, WAIT, SYNC, BAR or END is a reserved bit, so the decoder halts the word
