@@ -155,9 +155,9 @@ module kq_issue_chk
   // Queue and fetch
   // ===========================================================================
 
-  a_pop_not_empty :
-  assert property (pop |-> !queue_empty)
-  else $error("kq_issue_chk[%0d]: queue popped while empty", channel_index);
+  a_take_not_empty :
+  assert property (take |-> !queue_empty)
+  else $error("kq_issue_chk[%0d]: queue empty at a decision", channel_index);
 
   a_pop_not_halt :
   assert property (pop |-> !head_halt)

@@ -96,7 +96,10 @@ module kq_issue
   // ===========================================================================
 
   instr_t head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the bound checker reads the empty flag
   logic   queue_empty;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic   queue_full;
   logic   queue_rst_n;
   logic   push;
@@ -116,7 +119,6 @@ module kq_issue
   assign push = instr.valid && !queue_full;
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // the occupancy is not needed, the empty flag decides underrun
   kq_fifo #(
       .Width(InstrBits),
       .Depth(QueueDepth)
@@ -151,7 +153,6 @@ module kq_issue
   logic                       due;
   logic                       due_next;
   logic  [TriggerIdWidth-1:0] trigger;
-  logic  [ ProgAddrWidth-1:0] next_pc;
   logic                       go;
   logic                       go_clear;
   logic                       sync_live;
@@ -164,7 +165,6 @@ module kq_issue
 
   logic                       first;
   logic                       take;
-  logic                       underrun;
   logic                       illegal;
   logic                       starts;
   logic                       stopping;
@@ -175,11 +175,12 @@ module kq_issue
   // Go is registered here, so the time base sends it one cycle before the
   // first decision. A stop is the only kill that can meet a decision, because
   // the other halts come from a wait or from a word already decided.
+  // The queue is never empty at a decision, because fetch delivers a word
+  // every cycle after a restart and L_START and L_SWAP cover the refill.
   assign first = (state == CH_PRIMED) && go;
   assign take = (first || (scheduling && (wait_mode == WAIT_TIME) && due)) && !stopping;
-  assign underrun = take && queue_empty;
-  assign illegal = take && !queue_empty && head.halt;
-  assign starts = take && !queue_empty && !head.halt;
+  assign illegal = take && head.halt;
+  assign starts = take && !head.halt;
   assign pop = starts;
 
   assign head_pulse = (head.op == OP_STA) || (head.op == OP_STF) || (head.op == OP_STP) ||
@@ -189,9 +190,9 @@ module kq_issue
   always_comb begin
     decided              = '0;
     decided.valid        = take;
-    decided.halt         = underrun || illegal;
-    decided.halt_code    = underrun ? ERR_QUEUE_UNDERRUN : head.halt_code;
-    decided.addr         = underrun ? next_pc : head.pc;
+    decided.halt         = illegal;
+    decided.halt_code    = head.halt_code;
+    decided.addr         = head.pc;
     decided.run_start    = first;
     decided.frames_clear = first && go_clear;
     decided.pulse        = head_pulse;
@@ -336,7 +337,7 @@ module kq_issue
       wait_next = WAIT_TIME;
     end
 
-    if (underrun || illegal || kill || end_done || start.prime) begin
+    if (illegal || kill || end_done || start.prime) begin
       scheduling_next = 1'b0;
     end
     if (!scheduling_next) begin
@@ -551,7 +552,6 @@ module kq_issue
       remaining  <= '0;
       due        <= 1'b0;
       trigger    <= '0;
-      next_pc    <= '0;
       go         <= 1'b0;
       go_clear   <= 1'b0;
       sync_live  <= 1'b0;
@@ -569,12 +569,6 @@ module kq_issue
 
       if (starts && head.op == OP_SYNC) begin
         trigger <= head.sync_trigger;
-      end
-
-      if (restart) begin
-        next_pc <= '0;
-      end else if (starts) begin
-        next_pc <= head.pc + 1'b1;
       end
 
       // The line is flushed by a halt or stop, so nothing decided after the

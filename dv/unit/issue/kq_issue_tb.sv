@@ -106,8 +106,6 @@ module kq_issue_tb;
   // ===========================================================================
 
   instr_t             program_bank [Units] [2][$];
-  int                 stall_index  [Units];
-  int                 stall_cycles [Units];
   int                 bank         [Units];
   int                 pointer      [Units];
   int                 holdoff      [Units];
@@ -152,9 +150,7 @@ module kq_issue_tb;
           holdoff[unit]--;
         end else if (!source_valid[unit] || ready[unit]) begin
           source_valid[unit] <= 1'b0;
-          if (pointer[unit] == stall_index[unit] && stall_cycles[unit] > 0) begin
-            stall_cycles[unit]--;
-          end else if (pointer[unit] < program_bank[unit][bank[unit]].size()) begin
+          if (pointer[unit] < program_bank[unit][bank[unit]].size()) begin
             source_word[unit]  <= program_bank[unit][bank[unit]][pointer[unit]];
             source_valid[unit] <= 1'b1;
             pointer[unit]++;
@@ -503,8 +499,6 @@ module kq_issue_tb;
       clear_at_go[unit]      = 1'b0;
       swap_ready_from[unit]  = -1;
       swap_ready_until[unit] = -1;
-      stall_index[unit]      = -1;
-      stall_cycles[unit]     = 0;
       stop_at[unit].delete();
       program_bank[unit][0].delete();
       program_bank[unit][1].delete();
@@ -934,13 +928,11 @@ module kq_issue_tb;
       void'(schedule_start(unit, first - PrimeLead));
     end
 
-    // A member that halted before the BAR started, an illegal instruction and
-    // a queue that runs dry.
+    // A member that halted before the BAR started, and illegal instructions
+    // after a long and after two one-cycle instructions.
     load(0, 0, '{make(OP_WAIT, 30), make_bar(5, 0), make(OP_STA, 1)});
     load(1, 0, '{make(OP_STA, 2), make(OP_WAIT, 3), make_halt(ERR_ILLEGAL_FIELD)});
-    load(2, 0, '{make(OP_WAIT, 1), make(OP_WAIT, 1), make(OP_STA, 1), make(OP_STA, 1)});
-    stall_index[2]  = 2;
-    stall_cycles[2] = 40;
+    load(2, 0, '{make(OP_WAIT, 1), make(OP_WAIT, 1), make_halt(ERR_ZERO_DURATION)});
 
     run_until(first + 40 + LDrain + 5);
 
@@ -953,12 +945,12 @@ module kq_issue_tb;
     expect_events(1, '{'{first + 6, ERR_ILLEGAL_FIELD, 16'd2}});
 
     expect_starts(2, '{first, first + 1});
-    expect_halt(2, first + 2, ERR_QUEUE_UNDERRUN, 2);
-    expect_events(2, '{'{first + 3, ERR_QUEUE_UNDERRUN, 16'd2}});
+    expect_halt(2, first + 2, ERR_ZERO_DURATION, 2);
+    expect_events(2, '{'{first + 3, ERR_ZERO_DURATION, 16'd2}});
 
-    // A new START clears the halt record, the pc and the failed flag, an
-    // underrun at its first start names address 0, and a BAR times out after
-    // one cycle.
+    // A new START clears the halt record, the pc and the failed flag, a halt
+    // at the first start names address 0, and a BAR times out after one
+    // cycle.
     clear_bench();
     first = cycle + 20;
     for (int unit = 0; unit < Units; unit++) begin
@@ -966,9 +958,7 @@ module kq_issue_tb;
     end
     load(0, 0, '{make_bar(3, 1), make(OP_STA, 1)});
     load(1, 0, '{make(OP_STA, 2), make(OP_END, LSwap)});
-    load(2, 0, '{make(OP_STA, 2)});
-    stall_index[2]  = 0;
-    stall_cycles[2] = 100;
+    load(2, 0, '{make_halt(ERR_ILLEGAL_OPCODE), make(OP_STA, 2)});
 
     run_until(first + 6 + LDrain + 5);
 
@@ -980,8 +970,8 @@ module kq_issue_tb;
     expect_value("halt code after a new START", 1, halt_code[1], ERR_NONE);
     expect_value("halt address after a new START", 1, halt_addr[1], 0);
     expect_events(1, '{});
-    expect_halt(2, first, ERR_QUEUE_UNDERRUN, 0);
-    expect_events(2, '{'{first + 1, ERR_QUEUE_UNDERRUN, 16'd0}});
+    expect_halt(2, first, ERR_ILLEGAL_OPCODE, 0);
+    expect_events(2, '{'{first + 1, ERR_ILLEGAL_OPCODE, 16'd0}});
     expect_starts(0, '{first});
     expect_halt(0, first + 4, ERR_BAR_TIMEOUT, 0);
     expect_events(0, '{'{first + 5, ERR_BAR_TIMEOUT, 16'd0}});
@@ -1111,23 +1101,21 @@ module kq_issue_tb;
     expect_value("restart with the stop", 2, restart_at[2].size(), 1);
     expect_end(2, prime_cycle + 1, prime_cycle + 1, prime_cycle + 1, CH_STOPPED);
 
-    // The first instruction is missing, past the end, or an END.
+    // The first instruction is illegal, past the end, or an END.
     reset_bench();
     first = cycle + 20;
     for (int unit = 0; unit < Units; unit++) begin
       void'(schedule_start(unit, first - PrimeLead));
     end
-    load(0, 0, '{make(OP_STA, 1)});
+    load(0, 0, '{make_halt(ERR_ILLEGAL_FIELD), make(OP_STA, 1)});
     load(2, 0, '{make(OP_END, LSwap)});
-    stall_index[0]  = 0;
-    stall_cycles[0] = 100;
-    clear_at_go[0]  = 1'b1;
+    clear_at_go[0] = 1'b1;
 
     run_until(first + LDrain + 5);
 
     expect_starts(0, '{});
-    expect_halt(0, first, ERR_QUEUE_UNDERRUN, 0);
-    expect_events(0, '{'{first + 1, ERR_QUEUE_UNDERRUN, 16'd0}});
+    expect_halt(0, first, ERR_ILLEGAL_FIELD, 0);
+    expect_events(0, '{'{first + 1, ERR_ILLEGAL_FIELD, 16'd0}});
     expect_value("frames clear of a halted start", 0, ctrl_at[0][first].frames_clear, 1);
 
     expect_starts(1, '{});
