@@ -27,7 +27,9 @@ module kq_host_regs_chk
     input logic                      s_axil_rready,
 
     input logic bus_valid,
+    input logic bus_write,
     input logic bus_ack,
+    input logic bus_error,
     input logic global_ack,
     input logic err_valid
 );
@@ -182,6 +184,18 @@ module kq_host_regs_chk
   assert property (err_valid |-> accept_history[1])
   else $error("kq_host_regs_chk: error event not two cycles after the accept");
 
+  // ===========================================================================
+  // Read responses
+  // ===========================================================================
+
+  a_target_refuses_writes :
+  assert property (bus_ack && bus_error |-> bus_write)
+  else $error("kq_host_regs_chk: register target refused a read");
+
+  a_read_not_slverr :
+  assert property (s_axil_rvalid |-> s_axil_rresp != 2'b10)
+  else $error("kq_host_regs_chk: read answered with SLVERR");
+
 endmodule
 
 bind kq_host_regs kq_host_regs_chk u_kq_host_regs_chk (
@@ -205,7 +219,9 @@ bind kq_host_regs kq_host_regs_chk u_kq_host_regs_chk (
     .s_axil_rvalid (s_axil_rvalid),
     .s_axil_rready (s_axil_rready),
     .bus_valid     (bus_valid_q),
+    .bus_write     (access_write),
     .bus_ack       (bus_ack),
+    .bus_error     (bus_error),
     .global_ack    (global_ack),
     .err_valid     (err.valid)
 );

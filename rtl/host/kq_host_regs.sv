@@ -231,9 +231,11 @@ module kq_host_regs
   // Response
   // ===========================================================================
 
+  // Targets refuse writes only, so a read answers OKAY or DECERR and never
+  // logs.
   assign bus_ack      = bus.ack;
   assign bus_error    = bus.error;
-  assign target_error = bus_ack && bus_error;
+  assign target_error = bus_ack && bus_error && access_write;
   assign answered     = bus_ack || global_ack;
 
   always_comb begin

@@ -25,7 +25,6 @@ module kq_host_regs_tb;
   localparam logic [7:0] LockedFirst = 8'h10;
   localparam logic [7:0] LockedLast = 8'h1c;
   localparam logic [7:0] NonZero = 8'h20;
-  localparam logic [7:0] ReadRefused = 8'h34;
 
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlvErr = 2'b10;
@@ -203,9 +202,6 @@ module kq_host_regs_tb;
             end else begin
               regs[offset[5:2]] <= target_bus[k].wdata;
             end
-          end else if (offset == ReadRefused) begin
-            target_bus[k].error      <= 1'b1;
-            target_bus[k].error_code <= ERR_SOFT_RESET;
           end else begin
             target_bus[k].rdata <= regs[offset[5:2]];
           end
@@ -278,9 +274,6 @@ module kq_host_regs_tb;
         end else begin
           model_regs[target][offset[5:2]] = access.wdata;
         end
-      end else if (offset == ReadRefused) begin
-        response.resp = RespSlvErr;
-        event_expect.push_back('{cycle + EventDelay, ERR_SOFT_RESET, addr});
       end else begin
         response.rdata = model_regs[target][offset[5:2]];
       end
