@@ -15,6 +15,9 @@ from ro_bench import INPUT_INDEX, compare, read_trace, run_bench
 from ro_stim import Sequencer, charge_word, pack_line, rotation_word, shift_word
 
 SATURATION_WINDOW = 33000
+TURN_WINDOW = 131200
+TURN_TAIL = 16
+TURN_SAMPLE = 32765
 
 
 # =============================================================================
@@ -445,6 +448,24 @@ def corner_saturation(seq):
     seq.fire(shot)
 
 
+def corner_saturation_turn(seq):
+    """SI sits at its maximum while every odd sample is negative.
+
+    With an input shift of 2 every product is 2 mod 4, so each odd sample
+    carries a rounding bit, and each even sample clamps the sum again.
+    """
+    seq.set_mode(0)
+    seq.set_reg(model.NCO_FREQ, 0)
+    seq.clear_nco()
+    seq.set_field(0, model.SHIFT, shift_word(2, 31))
+    seq.set_field(0, model.WEIGHT, 4095)
+    seq.set_field(0, model.ROTATION, 0x7FFF)
+    shot = seq.plan(0, TURN_WINDOW)
+    seq.sc.adc[shot.first : shot.last + 1] = TURN_SAMPLE
+    seq.sc.adc[shot.last - TURN_TAIL + 1 : shot.last + 1, 1] = -TURN_SAMPLE
+    seq.fire(shot)
+
+
 def corner_back_to_back(seq):
     seq.set_mode(0)
     for set_index in range(4):
@@ -489,6 +510,8 @@ def build(seed, windows):
     random_windows(seq, windows // (len(corners) + 1))
     if seed % 2 == 0:
         corner_saturation(seq)
+    else:
+        corner_saturation_turn(seq)
     seq.idle()
     seq.wait(24)
     return seq
