@@ -231,8 +231,6 @@ module kq_host_regs
   // Response
   // ===========================================================================
 
-  // Targets refuse writes only, so a read answers OKAY or DECERR and never
-  // logs.
   assign bus_ack      = bus.ack;
   assign bus_error    = bus.error;
   assign target_error = bus_ack && bus_error && access_write;
