@@ -458,3 +458,20 @@ are listed below.
        result per cycle across the drain end), ``capture_exact``, the rule
        checker of ``kq_capture`` and the ``kq_cap_admit`` proof. No
        top-level test places a capture reset with RPTR off zero yet.
+   * - RTL-19
+     - The issue engine held a halt on an empty instruction queue at a
+       decision (code QUEUE_UNDERRUN) that no program could reach, so four
+       cover points stayed unhit and the halt path was logic that never ran.
+     - low
+     - The halt path and its code use are removed, and code 0x07 stays
+       reserved. The queue is shown never to be empty at a decision.
+     - the ``kq_fetch_supply`` and ``kq_issue_queue`` proofs, the
+       ``a_take_not_empty`` assertion of the issue checker in every
+       simulation, ``issue_engine``
+   * - RTL-20
+     - The register port answered a read refused by its target with SLVERR,
+       but no target refuses a read, so two cover points stayed unhit.
+     - low
+     - A target's refusal counts for writes only, so a read is answered OKAY
+       or DECERR. The host checker asserts that targets refuse writes only.
+     - the ``kq_host_regs`` proof, ``host_regs``, ``top_regs``, ``top_locks``

@@ -52,7 +52,7 @@ Port                Dir    Width   Description
 ``s_axil_arvalid``  in     1
 ``s_axil_arready``  out    1
 ``s_axil_rdata``    out    32
-``s_axil_rresp``    out    2
+``s_axil_rresp``    out    2       OKAY or DECERR
 ``s_axil_rvalid``   out    1
 ``s_axil_rready``   in     1
 ==================  =====  ======  ==============================================
@@ -65,7 +65,8 @@ write and a read are both waiting, the write is accepted first, so the read
 returns the written value. No new access is accepted until the previous
 response has been taken. A write whose WSTRB is not all ones completes with
 SLVERR, changes nothing and is logged (``REG_VALUE``). An address that no
-register decodes completes with DECERR.
+register decodes completes with DECERR. A read is never refused, so RRESP is
+OKAY or DECERR.
 
 1.2 AXI4 slave
 --------------

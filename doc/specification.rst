@@ -356,9 +356,10 @@ zero from the samples of that cycle. The halt code and the address of the
 halting instruction are kept in the status register and logged. The halt
 causes are the illegal instructions of section 3.2 (at the instruction's start
 cycle), fetch past the last address of a bank (at the cycle in which
-instruction 1,024 would start, code ``FETCH_PAST_END``), an empty instruction
-queue when an instruction is due (code ``QUEUE_UNDERRUN``), and the SYNC and
-BAR cases of sections 4.4 and 4.5.
+instruction 1,024 would start, code ``FETCH_PAST_END``), and the SYNC and BAR
+cases of sections 4.4 and 4.5. Fetch delivers one instruction per cycle, and
+L_START and L_SWAP cover its restart, so the next instruction is always in
+the instruction queue when it is due.
 
 The stop command stops a channel in cycle *C* + L_REG. A busy channel then
 drains and ends STOPPED. A channel that is not busy enters STOPPED at once.
@@ -1265,7 +1266,7 @@ below.
 Event                                           Response
 ==============================================  ============================================
 illegal instruction, short END                  halt at the instruction's start, zero output
-fetch past the end of a bank, queue underrun    halt, zero output
+fetch past the end of a bank                    halt, zero output
 SYNC or BAR timeout, halted barrier member      halt, zero output
 result late or invalid at a conditional start   default bit used, violation flag set
 stale result, rejected RDO                      result dropped or written invalid
@@ -1292,7 +1293,7 @@ Code     Name                   Detail field
 0x04     ENV_RANGE              instruction address
 0x05     SHORT_END              instruction address
 0x06     FETCH_PAST_END         1024
-0x07     QUEUE_UNDERRUN         instruction address
+0x07     reserved               none
 0x08     SYNC_TIMEOUT           instruction address
 0x09     BAR_TIMEOUT            instruction address
 0x0a     BAR_MEMBER_HALTED      instruction address

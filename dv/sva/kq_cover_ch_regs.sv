@@ -44,8 +44,6 @@ module kq_cover_ch_regs
   cover property (halt && halt_code == ERR_SHORT_END);
   c_halt_fetch_past_end :
   cover property (halt && halt_code == ERR_FETCH_PAST_END);
-  c_halt_queue_underrun :
-  cover property (halt && halt_code == ERR_QUEUE_UNDERRUN);
   c_halt_sync_timeout :
   cover property (halt && halt_code == ERR_SYNC_TIMEOUT);
   c_halt_bar_timeout :

@@ -32,8 +32,6 @@ module kq_cover_errlog
   cover property (push && code == ERR_SHORT_END);
   c_fetch_past_end :
   cover property (push && code == ERR_FETCH_PAST_END);
-  c_queue_underrun :
-  cover property (push && code == ERR_QUEUE_UNDERRUN);
   c_sync_timeout :
   cover property (push && code == ERR_SYNC_TIMEOUT);
   c_bar_timeout :

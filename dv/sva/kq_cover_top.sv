@@ -60,8 +60,6 @@ module kq_cover_top (
   cover property (axil_b && s_axil_bresp == RespDecErr);
   c_axil_r_okay :
   cover property (axil_r && s_axil_rresp == RespOkay);
-  c_axil_r_slverr :
-  cover property (axil_r && s_axil_rresp == RespSlvErr);
   c_axil_r_decerr :
   cover property (axil_r && s_axil_rresp == RespDecErr);
 
