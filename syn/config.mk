@@ -165,8 +165,8 @@ KQ_PNR_TOP_UNITS     = kq_host_regs kq_reg_xbar kq_mem_port kq_errlog kq_timebas
 #   the lower KQ_STATS_COUNTED_BITS result bits only (34,416 cells at 8).
 #   kq_env (42,589) is split into kq_env_interp and kq_env_mix, each
 #   synthesized from the RTL.
-#   The window registers of kq_fir and the glue of kq_cond and kq_ro_demod
-#   stay with no layout of their own.
+#   The window registers of kq_fir and the glue of kq_cond, kq_ro_demod and
+#   kq_env stay with no layout of their own.
 
 KQ_STATS_COUNTED_BITS ?= 8
 

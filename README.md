@@ -195,12 +195,12 @@ Units over 40,000 cells are split or reduced as listed below.
 | `kq_iir` | 115,538 | `kq_iir_syn`, with every feed-forward gain held at one and the decay of section 2 held at zero, so that the feed-forward multipliers and the loop multipliers of section 2 drop out. The state loops of section 1 stay in full. With both sections in full it had 47,565 cells |
 | `kq_ro_demod` | 80,202 | split into `kq_ro_nco`, `kq_ddc`, `kq_integrator`, `kq_discriminator` and `kq_charge_sense`. The register block and the weight memory have interface ports and are not laid out |
 | `kq_stats` | 79,496 | `kq_stats_syn`, with counters and sums for 8 of the 32 result bits (`NumCountedBits`), 34,416 cells |
-| `kq_env` | 42,589 | not laid out, because it has no submodule with flat ports and no size parameter |
+| `kq_env` | 42,589 | split into `kq_env_interp` (envelope position, window reads and interpolation) and `kq_env_mix` (slew limiter, amplitude scaling and mixing) |
 
-The window registers of `kq_fir` and the glue logic of `kq_cond` and
-`kq_ro_demod` have no layout of their own. `kq_iir_syn` leaves out the
-feed-forward products, whose path from the `coef_b` ports had the least
-slack of the full `kq_iir` before placement (+97.2 ps).
+The window registers of `kq_fir` and the glue logic of `kq_cond`,
+`kq_ro_demod` and `kq_env` have no layout of their own. `kq_iir_syn` leaves
+out the feed-forward products, whose path from the `coef_b` ports had the
+least slack of the full `kq_iir` before placement (+97.2 ps).
 
 The results below were measured with `make pnr PNR_UNIT=<unit>`, one unit
 per call and up to three at a time on a shared 8-core machine, so the run
@@ -236,6 +236,8 @@ units should then be cut from netlists of the RTL that is released.
 | `kq_discriminator` | 13,075 | not run, +810.1 ps before placement |
 | `kq_charge_sense` | 25,075 | not run, +1163.1 ps before placement |
 | `kq_stats_syn` | 34,416 | not run, +1245.9 ps before placement |
+| `kq_env_interp` | 18,609 | not run, +833.6 ps before placement |
+| `kq_env_mix` | 24,679 | not run, +596.6 ps before placement |
 | `kq_prog_fetch`, `kq_nco`, `kq_env_mem`, `kq_ch_regs` | 4,782, 27,232, 22,281, 8,154 | not run |
 | `kq_decode`, `kq_issue` | 5,343, 13,282 | not run, and their RTL was still changing |
 | `kq_trigger`, `kq_env_host`, `kq_barrier`, `kq_timebase`, `kq_meas`, `kq_errlog`, `kq_capture` | 1,742, 2,519, 4,034, 4,190, 10,247, 18,351, 20,701 | not run |
@@ -277,11 +279,11 @@ full netlist count as failed when they cannot run.
   layout of 35,000 cells took nearly three hours and 11 GB on this shared
   machine: `kq_iir_syn`, `kq_ddc`,
   `kq_ro_nco`, `kq_integrator`, `kq_discriminator`, `kq_charge_sense`,
-  `kq_stats_syn`, the channel units (`kq_prog_fetch`, `kq_decode`,
-  `kq_issue`, `kq_nco`, `kq_ch_regs`, `kq_env_mem`) and the shared units.
-  `kq_env` (42,589 cells) is over the 40,000-cell limit and has no split, and
-  `kq_iir` and `kq_stats` are laid out only at reduced sizes. So the
-  requirement that a release passes `make pnr` is not met.
+  `kq_stats_syn`, `kq_env_interp`, `kq_env_mix`, the channel units
+  (`kq_prog_fetch`, `kq_decode`, `kq_issue`, `kq_nco`, `kq_ch_regs`,
+  `kq_env_mem`) and the shared units. `kq_iir` and `kq_stats` are laid out
+  only at reduced sizes. So the requirement that a release passes
+  `make pnr` is not met.
 * `make gate` cannot run the full linked netlist of eight channels in
   Icarus on this 24 GB machine (estimated at 47.5 GB), so it closes with 3
   passed and 2 failed. Channels 1 to 7 have not run at gate level, and their
