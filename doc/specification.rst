@@ -1664,7 +1664,11 @@ that is link-sourced in that cycle. A SYNC on a broken line halts its channel
 SYNC's start cycle, unless it took an edge before that cycle. A SYNC that
 starts later on a line that is still marked halts in its start cycle *S*. A
 mark stays until the host writes one to its bit. A clear and a new mark in the
-same cycle leave the bit set. So a chip that lost a trigger never resumes on a
+same cycle leave the bit set. The mark reaches the trigger unit in *B* + 1 and
+the channels see the BROKEN bit from *B* + 2, which sets L_LINK_BREAK to 3.
+When the halt falls in the cycle of the SYNC's timeout, the code is
+``SYNC_BROKEN``. A BROKEN bit halts a SYNC on its line whatever the line's
+source, so the host clears it when it returns a line to its pin. So a chip that lost a trigger never resumes on a
 later one, which would leave it one trigger period behind the other chips.
 
 12.7 Transmit order
@@ -1739,7 +1743,7 @@ L_LINK_VALID    2       change of a receive valid to its event cycle
 L_LINK_PUSH     2       BEACON or ECHO_REQ interval point to its ready cycle
 L_LINK_EDGE     2       master link edge *E* to its accept or drop
 L_LINK_STOP     3       lock-loss event to the stop of the channels
-L_LINK_BREAK    2       broken mark to the first SYNC halt it causes
+L_LINK_BREAK    3       broken mark to the first SYNC halt it causes
 L_LINK_WAIT     23      ready cycle of a TRIGGER to its latest start
 L_LINK_MIN      16      least TRIG_LATENCY value
 ==============  ======  ===================================================================

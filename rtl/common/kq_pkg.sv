@@ -104,7 +104,7 @@ package kq_pkg;
   localparam int LLinkPush = 2;
   localparam int LLinkEdge = 2;
   localparam int LLinkStop = 3;
-  localparam int LLinkBreak = 2;
+  localparam int LLinkBreak = 3;
   localparam int LLinkMin = 16;
 
   // ===========================================================================
