@@ -18,7 +18,17 @@ module kq_timebase_chk
     input logic      [NumChannels-1:0] busy,
     input logic      [NumChannels-1:0] primed,
     input logic                        refused,
-    input err_code_e                   refused_code
+    input err_code_e                   refused_code,
+    input logic                        command_valid,
+    input logic      [NumChannels-1:0] pending,
+    input logic      [  NumInputs-1:0] ro_window,
+    input logic                        load,
+    input time_t                       load_time,
+    input logic                        load_take,
+    input logic                        load_taken,
+    input logic                        load_refused,
+    input logic                        link_stop,
+    input logic                        stop
 );
 
   default clocking cb @(posedge clk);
@@ -35,8 +45,46 @@ module kq_timebase_chk
   else $error("kq_timebase_chk: time base not zero after reset");
 
   a_time_step :
-  assert property ($past(rst_n) |-> now == $past(now) + 1'b1)
+  assert property ($past(rst_n) && !load_taken |-> now == $past(now) + 1'b1)
   else $error("kq_timebase_chk: time base did not advance by one");
+
+  // ===========================================================================
+  // Link load and stop
+  // ===========================================================================
+
+  a_load_time :
+  assert property (load_taken |-> now == $past(load_time))
+  else $error("kq_timebase_chk: time base does not read the load time after a load");
+
+  a_load_answer :
+  assert property (load |=> load_taken ^ load_refused)
+  else $error("kq_timebase_chk: load answered %b %b", load_taken, load_refused);
+
+  a_load_answer_asked :
+  assert property (load_taken || load_refused |-> $past(load))
+  else $error("kq_timebase_chk: load answer without a load");
+
+  a_load_idle :
+  assert property (load_taken |-> $past(busy == '0 && prime == '0 && pending == '0 &&
+                                        ro_window == '0))
+  else $error("kq_timebase_chk: load taken while the chip was not idle");
+
+  a_load_refused_busy :
+  assert property (load_refused |-> $past(busy != '0 || prime != '0 || pending != '0 ||
+                                          ro_window != '0))
+  else $error("kq_timebase_chk: load refused on an idle chip");
+
+  a_align_refusal :
+  assert property (command_valid && (load_take || load_taken) |-> !accept)
+  else $error("kq_timebase_chk: START accepted next to a taken load");
+
+  a_stop_lag :
+  assert property (link_stop |-> ##(LLinkStop - 2) stop)
+  else $error("kq_timebase_chk: link stop not passed on in X + L_LINK_STOP - 1");
+
+  a_stop_from_link :
+  assert property (stop |-> $past(link_stop, LLinkStop - 2))
+  else $error("kq_timebase_chk: channel stop without a link stop");
 
   // ===========================================================================
   // Prime and go
@@ -131,7 +179,7 @@ module kq_timebase_chk
 
   a_refused_code :
   assert property (refused |-> refused_code inside {ERR_START_BUSY, ERR_START_TIME,
-                                                    ERR_START_RO_CLEAR})
+                                                    ERR_START_RO_CLEAR, ERR_START_ALIGN})
   else $error("kq_timebase_chk: refusal with code %0h", refused_code);
 
   a_refused_no_prime :
@@ -154,5 +202,15 @@ bind kq_timebase kq_timebase_chk u_kq_timebase_chk (
     .busy            (busy),
     .primed          (primed),
     .refused         (refused),
-    .refused_code    (refused_code)
+    .refused_code    (refused_code),
+    .command_valid   (command_valid),
+    .pending         (pending),
+    .ro_window       (ro_window),
+    .load            (align.load),
+    .load_time       (align.load_time),
+    .load_take       (load_take),
+    .load_taken      (align.taken),
+    .load_refused    (align.refused),
+    .link_stop       (align.stop),
+    .stop            (link_stop[StopDelay-1])
 );

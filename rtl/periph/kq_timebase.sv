@@ -11,6 +11,7 @@ module kq_timebase
            kq_start_if.timebase                 starts   [NumChannels],
            kq_run_if.timebase                   run,
            kq_err_if.source                     err,
+           kq_align_if.timebase                 align,
     input  logic                [NumInputs-1:0] ro_window,
     output logic                [NumInputs-1:0] ro_clear,
     output time_t                               now
@@ -39,17 +40,31 @@ module kq_timebase
   localparam int ClearDelay = LAnn + 2;
   localparam int TimeHiWidth = TimeWidth - RegDataWidth;
 
+  // The channel acts on its stop input one cycle later, and align.stop comes
+  // in X+1, so the stop leaves here in X+L_LINK_STOP-1.
+  localparam int StopDelay = LLinkStop - 2;
+
+  if (StopDelay < 1) begin : g_stop_check
+    $error("kq_timebase: L_LINK_STOP too short for the registered stop");
+  end
+
   // ===========================================================================
   // Time base
   // ===========================================================================
 
   time_t last_time;
+  logic  load_take;
 
-  // last_time trails now by one cycle and holds t_C during a request.
+  // last_time trails now by one cycle and holds t_C during a request. A load
+  // sets it to the new time of L, so a START requested in L+1 is timed on the
+  // new time base.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       now       <= '0;
       last_time <= '0;
+    end else if (load_take) begin
+      now       <= align.load_time;
+      last_time <= align.load_time - 1'b1;
     end else begin
       now       <= now + 1'b1;
       last_time <= now;
@@ -69,6 +84,7 @@ module kq_timebase
   channel_mask_t prime;
   channel_mask_t go;
   channel_mask_t frames_clear;
+  logic          link_stop    [StopDelay];
 
   for (genvar c = 0; c < NumChannels; c++) begin : g_channel
     assign busy[c]                = starts[c].state inside {CH_PRIMED, CH_RUNNING, CH_DRAINING};
@@ -80,6 +96,7 @@ module kq_timebase
     assign starts[c].prime        = prime[c];
     assign starts[c].go           = go[c];
     assign starts[c].frames_clear = frames_clear[c];
+    assign starts[c].stop         = link_stop[StopDelay-1];
   end
 
   assign run.busy    = busy;
@@ -210,9 +227,12 @@ module kq_timebase
 
   assign too_near = command_absolute && ($signed(command_lead) < $signed(time_t'(LStart)));
 
+  // A START requested in L-1 or L was timed on the old time base.
   always_comb begin
     refuse_code = ERR_NONE;
-    if (|command_busy) begin
+    if (load_take || align.taken) begin
+      refuse_code = ERR_START_ALIGN;
+    end else if (|command_busy) begin
       refuse_code = ERR_START_BUSY;
     end else if (too_near) begin
       refuse_code = ERR_START_TIME;
@@ -253,10 +273,34 @@ module kq_timebase
   end
 
   // ===========================================================================
-  // Go, cycle S0-5
+  // Link load and stop
   // ===========================================================================
 
   channel_mask_t pending;
+  logic          idle;
+
+  assign idle      = !(|busy) && !(|prime) && !(|pending) && !(|ro_window);
+  assign load_take = align.load && idle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      align.taken   <= 1'b0;
+      align.refused <= 1'b0;
+      link_stop     <= '{default: 1'b0};
+    end else begin
+      align.taken   <= load_take;
+      align.refused <= align.load && !idle;
+      link_stop[0]  <= align.stop;
+      for (int k = 1; k < StopDelay; k++) begin
+        link_stop[k] <= link_stop[k-1];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Go, cycle S0-5
+  // ===========================================================================
+
   channel_mask_t pending_clear;
   input_mask_t   pending_ro_clear[NumChannels];
   channel_mask_t go_match;

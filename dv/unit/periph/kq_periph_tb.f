@@ -5,6 +5,8 @@ rtl/common/kq_start_if.sv
 rtl/common/kq_run_if.sv
 rtl/common/kq_err_if.sv
 rtl/common/kq_trig_if.sv
+rtl/common/kq_align_if.sv
+rtl/common/kq_link_trig_if.sv
 rtl/common/kq_sync2.sv
 rtl/common/kq_fifo.sv
 rtl/periph/kq_timebase.sv

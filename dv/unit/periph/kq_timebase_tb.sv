@@ -1,5 +1,5 @@
 // =============================================================================
-// kq_timebase_tb.sv : START timing, refusal and register test of kq_timebase
+// kq_timebase_tb.sv : START, link load and register test of kq_timebase
 // =============================================================================
 
 module kq_timebase_tb;
@@ -12,11 +12,16 @@ module kq_timebase_tb;
   localparam int PhaseCycles = 4096;
   localparam int RequestGap = 3;
   localparam int MinCover = 20;
+  localparam int MinAlignCover = 5;
   localparam int Words = 7;
   localparam int MaxDrain = 20;
   localparam int MaxRun = 400;
   localparam int JumpDelay = 100;
   localparam int JumpRange = 3000;
+  localparam int JumpGuard = 4;
+  localparam int LoadPerThousand = 30;
+  localparam int StopPerThousand = 5;
+  localparam int StopLag = LLinkStop - 2;
 
   localparam logic [15:0] Window = RegTimebaseBase;
   localparam time_t HalfRange = time_t'(1) << (TimeWidth - 1);
@@ -58,6 +63,7 @@ module kq_timebase_tb;
   channel_mask_t                 prime;
   channel_mask_t                 go;
   channel_mask_t                 frames_clear;
+  channel_mask_t                 stop;
   input_mask_t                   ro_clear;
   ch_state_e                     state        [NumChannels];
   ch_state_e                     state_next   [NumChannels];
@@ -66,6 +72,7 @@ module kq_timebase_tb;
   kq_start_if starts[NumChannels] ();
   kq_run_if run ();
   kq_err_if err ();
+  kq_align_if align ();
 
   kq_timebase u_dut (
       .clk      (clk),
@@ -74,6 +81,7 @@ module kq_timebase_tb;
       .starts   (starts),
       .run      (run),
       .err      (err),
+      .align    (align),
       .ro_window(ro_window),
       .ro_clear (ro_clear),
       .now      (now)
@@ -84,6 +92,7 @@ module kq_timebase_tb;
     assign prime[c]        = starts[c].prime;
     assign go[c]           = starts[c].go;
     assign frames_clear[c] = starts[c].frames_clear;
+    assign stop[c]         = starts[c].stop;
   end
 
   // The channel states move on the rising edge, like the issue engine flops.
@@ -133,6 +142,14 @@ module kq_timebase_tb;
   refusal_t             expect_refusal;
   logic                 expect_ack;
   logic          [31:0] expect_rdata;
+  logic                 expect_taken;
+  logic                 expect_refused;
+  logic                 stop_at         [int];
+  logic                 expect_stop;
+  int                   load_cycle;
+  bit                   start_now;
+  bit                   start_last;
+  bit                   start_next;
   bit                   checking;
 
   // host sequencer
@@ -151,6 +168,9 @@ module kq_timebase_tb;
   int                   cover_cancel;
   int                   cover_edge;
   int                   cover_wrap;
+  int                   cover_load      [          2];
+  int                   cover_align     [          3];
+  int                   cover_stop;
 
   // time base jump
   int                   jump_at;
@@ -172,12 +192,19 @@ module kq_timebase_tb;
     expect_err      = 1'b0;
     expect_ack      = 1'b0;
     expect_rdata    = '0;
+    expect_taken    = 1'b0;
+    expect_refused  = 1'b0;
+    expect_stop     = 1'b0;
+    load_cycle      = -10;
+    start_now       = 1'b0;
+    start_last      = 1'b0;
     plan_step       = PLAN_IDLE;
     gap             = RequestGap;
     jump_at         = (cycle < ResetCycles || $urandom_range(1) == 0) ? cycle + JumpDelay : -1;
     accept_at.delete();
     ro_clear_at.delete();
     refusal_at.delete();
+    stop_at.delete();
     for (int c = 0; c < NumChannels; c++) begin
       state_next[c]    = CH_IDLE;
       timer[c]         = 0;
@@ -241,6 +268,15 @@ module kq_timebase_tb;
         err.detail !== ErrDetailWidth'(expect_refusal.mask)))) begin
       $display("FAIL cycle %0d: err %b code %h detail %h, expected %b %h %h", cycle, err.valid,
                err.code, err.detail, expect_err, expect_refusal.code, expect_refusal.mask);
+      errors++;
+    end
+    if (align.taken !== expect_taken || align.refused !== expect_refused) begin
+      $display("FAIL cycle %0d: load taken %b refused %b, expected %b %b", cycle, align.taken,
+               align.refused, expect_taken, expect_refused);
+      errors++;
+    end
+    if (stop !== {NumChannels{expect_stop}}) begin
+      $display("FAIL cycle %0d: link stop %b, expected %b", cycle, stop, expect_stop);
       errors++;
     end
     if (regs.ack !== expect_ack || (expect_ack && (regs.rdata !== expect_rdata ||
@@ -345,7 +381,13 @@ module kq_timebase_tb;
     cover_cancel   = 0;
     cover_edge     = 0;
     cover_wrap     = 0;
+    cover_load     = '{0, 0};
+    cover_align    = '{0, 0, 0};
+    cover_stop     = 0;
     jump_phase     = 0;
+    align.load     = 1'b0;
+    align.load_time = '0;
+    align.stop     = 1'b0;
     regs.valid     = 1'b0;
     regs.write     = 1'b0;
     regs.addr      = '0;
@@ -381,7 +423,7 @@ module kq_timebase_tb;
 
       if (cycle % PhaseCycles == 0) begin
         ro_percent    = ($urandom_range(2) == 0) ? $urandom_range(0, 50) : 0;
-        start_percent = $urandom_range(10, 90);
+        start_percent = ($urandom_range(3) == 0) ? $urandom_range(1, 4) : $urandom_range(10, 90);
       end
       ro_window = ($urandom_range(99) < ro_percent) ? NumInputs'($urandom) : '0;
 
@@ -394,10 +436,65 @@ module kq_timebase_tb;
         gap = 0;
       end
 
+      // Link load and stop, kept clear of the forced time base. Some loads are
+      // placed next to a START request.
+      start_last = start_now;
+      start_now  = regs.valid && regs.write && regs.addr[7:2] == RegStartCmd[7:2];
+      start_next = (plan_step == PLAN_IMMEDIATE || plan_step == PLAN_ABSOLUTE) &&
+          gap + 1 >= RequestGap;
+      align.load = rst_n && jump_phase == 0 && (jump_at < 0 || cycle < jump_at - JumpGuard ||
+                                                cycle > jump_at + JumpGuard) &&
+          ($urandom_range(999) < LoadPerThousand ||
+           ((start_now || start_last || start_next) && $urandom_range(1) == 0));
+      align.load_time = ($urandom_range(1) == 0) ? model_now + time_t'($urandom_range(0, 3)) :
+          time_t'({$urandom, $urandom});
+      align.stop      = rst_n && $urandom_range(999) < StopPerThousand;
+
       if (!rst_n) begin
         reset_model();
         checking = 1'b1;
         continue;
+      end
+
+      // Load judged on the state of this cycle
+      expect_taken   = 1'b0;
+      expect_refused = 1'b0;
+      if (align.load) begin
+        expect_taken = 1'b1;
+        for (int c = 0; c < NumChannels; c++) begin
+          if (is_busy(state[c]) || prime[c] || pending[c]) begin
+            expect_taken = 1'b0;
+          end
+        end
+        if (ro_window != '0) begin
+          expect_taken = 1'b0;
+        end
+        expect_refused = !expect_taken;
+        cover_load[expect_taken ? 0 : 1]++;
+      end
+
+      // A START requested in the cycle before the load is refused after all.
+      if (expect_taken) begin
+        load_cycle = cycle;
+        if (accept_at.exists(cycle + 1)) begin
+          refusal.code = ERR_START_ALIGN;
+          refusal.mask = accept_at[cycle+1].mask;
+          refusal_at[cycle+2] = refusal;
+          accept_at.delete(cycle + 1);
+          cover_align[0]++;
+        end else if (refusal_at.exists(cycle + 2)) begin
+          refusal_at[cycle+2].code = ERR_START_ALIGN;
+          cover_align[0]++;
+        end
+      end
+
+      if (align.stop) begin
+        stop_at[cycle+StopLag] = 1'b1;
+        cover_stop++;
+      end
+      expect_stop = stop_at.exists(cycle + 1);
+      if (expect_stop) begin
+        stop_at.delete(cycle + 1);
       end
 
       // Register response and START decision
@@ -446,7 +543,10 @@ module kq_timebase_tb;
             cover_edge++;
           end
           code = ERR_NONE;
-          if ((mask & claimed) != '0) begin
+          if (load_cycle == cycle) begin
+            code = ERR_START_ALIGN;
+            cover_align[1]++;
+          end else if ((mask & claimed) != '0) begin
             code = ERR_START_BUSY;
             cover_code[0]++;
           end else if (absolute && $signed(lead) < $signed(StartLead)) begin
@@ -455,6 +555,9 @@ module kq_timebase_tb;
           end else if (ro_conflict) begin
             code = ERR_START_RO_CLEAR;
             cover_code[2]++;
+          end
+          if (load_cycle == cycle - 1) begin
+            cover_align[2]++;
           end
           if (code == ERR_NONE) begin
             accepted.mask = mask;
@@ -565,7 +668,9 @@ module kq_timebase_tb;
       if (model_now == '1) begin
         cover_wrap++;
       end
-      if (jump_phase != 1) begin
+      if (expect_taken) begin
+        model_now = align.load_time;
+      end else if (jump_phase != 1) begin
         model_now = model_now + 1'b1;
       end
     end
@@ -587,10 +692,15 @@ module kq_timebase_tb;
     $display("go %0d, with clear %0d, cancelled %0d, at the time limit %0d, wraps %0d", cover_go,
              cover_clear, cover_cancel, cover_edge, cover_wrap);
     $display("readout clears %0d and %0d", cover_ro_clear[0], cover_ro_clear[1]);
+    $display("loads taken %0d refused %0d, STARTs before %0d in %0d after %0d, stops %0d",
+             cover_load[0], cover_load[1], cover_align[0], cover_align[1], cover_align[2],
+             cover_stop);
     if (cover_accept < MinCover || cover_code[0] < MinCover || cover_code[1] < MinCover ||
         cover_code[2] < MinCover || cover_go < MinCover || cover_clear < MinCover ||
         cover_cancel < MinCover || cover_edge < MinCover || cover_wrap == 0 ||
-        cover_ro_clear[0] < MinCover || cover_ro_clear[1] < MinCover) begin
+        cover_ro_clear[0] < MinCover || cover_ro_clear[1] < MinCover ||
+        cover_load[0] < MinCover || cover_load[1] < MinCover || cover_align[0] < MinAlignCover ||
+        cover_align[1] < MinAlignCover || cover_align[2] < MinAlignCover || cover_stop < MinCover) begin
       $display("FAIL kq_timebase_tb: coverage below %0d", MinCover);
       errors++;
     end
