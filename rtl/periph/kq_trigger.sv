@@ -10,6 +10,7 @@ module kq_trigger
     input logic              [NumTriggers-1:0] trig_i,
           kq_reg_if.slave                      regs,
           kq_trig_if.trigger                   trigs [NumChannels],
+          kq_link_trig_if.trigger              link,
           kq_err_if.source                     err   [NumTriggers]
 );
 
@@ -21,6 +22,8 @@ module kq_trigger
   localparam logic [5:0] WordWidth = RegTrigWidth[7:2];
   localparam logic [5:0] WordGlitch = RegTrigGlitch[7:2];
   localparam logic [5:0] WordLevel = RegTrigLevel[7:2];
+  localparam logic [5:0] WordSource = RegTrigSource[7:2];
+  localparam logic [5:0] WordBroken = RegTrigBroken[7:2];
 
   // ===========================================================================
   // Synchronizer
@@ -42,11 +45,15 @@ module kq_trigger
   // ===========================================================================
 
   trigger_mask_t edge_seen;
+  trigger_mask_t channel_edge;
+  trigger_mask_t source;
+  trigger_mask_t broken;
   trigger_mask_t waiting;
   trigger_mask_t channel_waiting[NumChannels];
 
   for (genvar c = 0; c < NumChannels; c++) begin : g_channel
-    assign trigs[c].edge_seen = edge_seen;
+    assign trigs[c].edge_seen = channel_edge;
+    assign trigs[c].broken    = broken;
     assign channel_waiting[c] = trigs[c].waiting;
   end
 
@@ -68,6 +75,9 @@ module kq_trigger
   trigger_mask_t                  glitch_select;
   trigger_mask_t                  width_write;
   trigger_mask_t                  glitch_clear;
+  logic                           source_write;
+  logic                           source_locked;
+  trigger_mask_t                  broken_clear;
   logic                           locked;
 
   logic          [ WidthBits-1:0] width         [NumTriggers];
@@ -83,10 +93,15 @@ module kq_trigger
     assign glitch_select[n] = word == WordGlitch + 6'(n);
   end
 
-  // Width locked while a channel waits on it
-  assign locked       = write_request && |(width_select & waiting);
-  assign width_write  = write_request ? width_select & ~waiting : '0;
-  assign glitch_clear = write_request ? glitch_select : '0;
+  // Width and source locked while a channel waits on the line
+  assign source_write  = write_request && word == WordSource;
+  assign source_locked = source_write &&
+      |((regs.wdata[TrigSourceLinkLsb+:NumTriggers] ^ source) & waiting);
+  assign locked        = (write_request && |(width_select & waiting)) || source_locked;
+  assign width_write   = write_request ? width_select & ~waiting : '0;
+  assign glitch_clear  = write_request ? glitch_select : '0;
+  assign broken_clear  = (write_request && word == WordBroken) ?
+      regs.wdata[TrigBrokenLinesLsb+:NumTriggers] : '0;
 
   // ===========================================================================
   // Register response
@@ -111,6 +126,14 @@ module kq_trigger
     if (word == WordLevel) begin
       decoded    = 1'b1;
       read_value = RegDataWidth'(filtered);
+    end
+    if (word == WordSource) begin
+      decoded    = 1'b1;
+      read_value = RegDataWidth'(source) << TrigSourceLinkLsb;
+    end
+    if (word == WordBroken) begin
+      decoded    = 1'b1;
+      read_value = RegDataWidth'(broken) << TrigBrokenLinesLsb;
     end
   end
 
@@ -188,6 +211,34 @@ module kq_trigger
           glitch_count[n] <= glitch_count[n] + 1'b1;
         end
       end
+    end
+  end
+
+  // ===========================================================================
+  // Link source
+  // ===========================================================================
+
+  trigger_mask_t source_last;
+
+  // The link fires its edge in cycle T from its own flop, so the select is the
+  // only logic between that flop and the channels.
+  assign channel_edge = (edge_seen & ~source) | (link.fire & source);
+
+  // A mark arrives one cycle after its event cycle and applies to the lines
+  // that were link-sourced then. A clear and a mark in one cycle leave the bit set.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      source        <= '0;
+      source_last   <= '0;
+      broken        <= '0;
+      link.pin_edge <= '0;
+    end else begin
+      if (source_write && !source_locked) begin
+        source <= regs.wdata[TrigSourceLinkLsb+:NumTriggers];
+      end
+      source_last   <= source;
+      broken        <= (broken & ~broken_clear) | (link.mark_broken ? source_last : '0);
+      link.pin_edge <= edge_seen & source;
     end
   end
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// kq_trigger_tb.sv : glitch filter and register test of kq_trigger
+// kq_trigger_tb.sv : filter, link source and register test of kq_trigger
 // =============================================================================
 
 module kq_trigger_tb;
@@ -13,6 +13,9 @@ module kq_trigger_tb;
   localparam int PhaseCycles = 2048;
   localparam int MinCover = 20;
   localparam int WidthBits = 8;
+  localparam int Words = 2 * NumTriggers + 3;
+  localparam int WordSource = int'(RegTrigSource[7:2]);
+  localparam int WordBroken = int'(RegTrigBroken[7:2]);
 
   localparam logic [15:0] Window = RegTriggerBase;
 
@@ -26,10 +29,12 @@ module kq_trigger_tb;
   logic [NumTriggers-1:0] trig_i;
   logic [NumTriggers-1:0] waiting  [NumChannels];
   logic [NumTriggers-1:0] edge_seen[NumChannels];
+  logic [NumTriggers-1:0] broken_seen[NumChannels];
 
   kq_reg_if regs ();
   kq_trig_if trigs[NumChannels] ();
   kq_err_if err[NumTriggers] ();
+  kq_link_trig_if link ();
 
   logic      [   NumTriggers-1:0] lane_valid;
   err_code_e                      lane_code  [NumTriggers];
@@ -47,12 +52,14 @@ module kq_trigger_tb;
       .trig_i(trig_i),
       .regs  (regs),
       .trigs (trigs),
+      .link  (link),
       .err   (err)
   );
 
   for (genvar c = 0; c < NumChannels; c++) begin : g_channel
     assign trigs[c].waiting = waiting[c];
     assign edge_seen[c]     = trigs[c].edge_seen;
+    assign broken_seen[c]   = trigs[c].broken;
   end
 
   // ===========================================================================
@@ -85,6 +92,11 @@ module kq_trigger_tb;
   logic [RegDataWidth-1:0] glitch_count    [NumTriggers];
 
   logic [ NumTriggers-1:0] expect_edge;
+  logic [ NumTriggers-1:0] source;
+  logic [ NumTriggers-1:0] source_last;
+  logic [ NumTriggers-1:0] broken;
+  logic [ NumTriggers-1:0] pin_edge;
+  logic [ NumTriggers-1:0] expect_pin_edge;
   logic [ NumTriggers-1:0] expect_err;
   logic                    expect_ack;
   logic                    expect_error;
@@ -99,6 +111,12 @@ module kq_trigger_tb;
   int                      clear_cover;
   int                      multi_cover;
   int                      all_cover;
+  int                      source_lock_cover;
+  int                      fire_cover;
+  int                      pin_link_cover;
+  int                      mark_cover;
+  int                      mark_clear_cover;
+  int                      link_percent;
   int                      request_percent;
   int                      waiting_percent;
 
@@ -135,6 +153,11 @@ module kq_trigger_tb;
     level_last   = '0;
     filtered     = '0;
     expect_edge  = '0;
+    source       = '0;
+    source_last  = '0;
+    broken       = '0;
+    pin_edge     = '0;
+    expect_pin_edge = '0;
     expect_err   = '0;
     expect_ack   = 1'b0;
     expect_error = 1'b0;
@@ -153,6 +176,18 @@ module kq_trigger_tb;
                  expect_edge);
         errors++;
       end
+    end
+    for (int c = 0; c < NumChannels; c++) begin
+      if (broken_seen[c] !== broken) begin
+        $display("FAIL cycle %0d: channel %0d broken %b, expected %b", cycle, c, broken_seen[c],
+                 broken);
+        errors++;
+      end
+    end
+    if (link.pin_edge !== expect_pin_edge) begin
+      $display("FAIL cycle %0d: pin edge to the link %b, expected %b", cycle, link.pin_edge,
+               expect_pin_edge);
+      errors++;
     end
     for (int n = 0; n < NumTriggers; n++) begin
       if (lane_valid[n] !== expect_err[n] || (expect_err[n] &&
@@ -182,6 +217,8 @@ module kq_trigger_tb;
     logic [NumTriggers-1:0] flip;
     logic [NumTriggers-1:0] glitch;
     logic [NumTriggers-1:0] clear;
+    logic [NumTriggers-1:0] broken_clear;
+    logic [NumTriggers-1:0] source_next;
     logic [  WidthBits-1:0] width_next  [NumTriggers];
     logic [            7:0] offset;
     int                     word;
@@ -195,6 +232,14 @@ module kq_trigger_tb;
     clear_cover     = 0;
     multi_cover     = 0;
     all_cover       = 0;
+    source_lock_cover = 0;
+    fire_cover      = 0;
+    pin_link_cover  = 0;
+    mark_cover      = 0;
+    mark_clear_cover = 0;
+    link_percent    = 5;
+    link.fire       = '0;
+    link.mark_broken = 1'b0;
     glitch_cover    = '{0, 0};
     flip_cover      = '{0, 0};
     trig_i          = '0;
@@ -224,7 +269,12 @@ module kq_trigger_tb;
       if (cycle % PhaseCycles == 0) begin
         request_percent = $urandom_range(2, 2 * RequestPercent);
         waiting_percent = $urandom_range(0, 4);
+        link_percent    = $urandom_range(0, 10);
       end
+
+      // Link events, the fire as seen in the next cycle
+      link.fire        = ($urandom_range(99) < link_percent) ? NumTriggers'($urandom) : '0;
+      link.mark_broken = $urandom_range(99) < link_percent / 2;
 
       // Trigger lines
       for (int n = 0; n < NumTriggers; n++) begin
@@ -262,12 +312,19 @@ module kq_trigger_tb;
       // Register request
       regs.valid = rst_n && ($urandom_range(99) < request_percent);
       regs.write = 1'($urandom_range(1));
-      word       = $urandom_range(0, 12);
-      offset     = (word < 9) ? 8'(4 * word) : 8'(4 * $urandom_range(9, 63));
+      word       = $urandom_range(0, Words + 3);
+      offset     = (word < Words) ? 8'(4 * word) : 8'(4 * $urandom_range(Words, 63));
       regs.addr  = Window | 16'(offset) | 16'($urandom_range(3));
       regs.wdata = $urandom;
       if (regs.write && word < NumTriggers) begin
         regs.wdata[WidthBits-1:0] = draw_width();
+      end
+
+      // Some BROKEN clears meet a mark in the same cycle.
+      if (rst_n && link.mark_broken && $urandom_range(3) == 0) begin
+        regs.valid = 1'b1;
+        regs.write = 1'b1;
+        regs.addr  = Window | 16'(RegTrigBroken);
       end
 
       if (!rst_n) begin
@@ -301,12 +358,14 @@ module kq_trigger_tb;
       expect_error = 1'b0;
       expect_rdata = '0;
       clear        = '0;
+      broken_clear = '0;
+      source_next  = source;
       for (int n = 0; n < NumTriggers; n++) begin
         width_next[n] = width[n];
       end
       if (regs.valid) begin
         word = int'(regs.addr[7:2]);
-        if (word < 2 * NumTriggers + 1) begin
+        if (word < Words) begin
           expect_ack = 1'b1;
         end
         if (word < NumTriggers) begin
@@ -329,8 +388,36 @@ module kq_trigger_tb;
           end
         end else if (word == 2 * NumTriggers && !regs.write) begin
           expect_rdata = RegDataWidth'(filtered);
+        end else if (word == WordSource) begin
+          if (!regs.write) begin
+            expect_rdata = RegDataWidth'(source);
+          end else if (((regs.wdata[NumTriggers-1:0] ^ source) & waiting_any) != '0) begin
+            expect_error = 1'b1;
+            source_lock_cover++;
+          end else begin
+            source_next = regs.wdata[NumTriggers-1:0];
+          end
+        end else if (word == WordBroken) begin
+          if (!regs.write) begin
+            expect_rdata = RegDataWidth'(broken);
+          end else begin
+            broken_clear = regs.wdata[NumTriggers-1:0];
+          end
         end
       end
+
+      // Link source and broken marks
+      if (link.mark_broken && source_last != '0) begin
+        mark_cover++;
+        if ((broken_clear & source_last) != '0) begin
+          mark_clear_cover++;
+        end
+      end
+      broken          = (broken & ~broken_clear) | (link.mark_broken ? source_last : '0);
+      expect_pin_edge = pin_edge & source;
+      pin_link_cover += $countones(expect_pin_edge);
+      source_last     = source;
+      source          = source_next;
 
       // Counters and outputs of the next cycle
       for (int n = 0; n < NumTriggers; n++) begin
@@ -344,7 +431,9 @@ module kq_trigger_tb;
         end
         width[n] = width_next[n];
       end
-      expect_edge = flip & level;
+      pin_edge    = flip & level;
+      expect_edge = (pin_edge & ~source) | (link.fire & source);
+      fire_cover += $countones(link.fire & source);
       expect_err  = glitch;
       if ($countones(glitch) > 1) begin
         multi_cover++;
@@ -373,7 +462,11 @@ module kq_trigger_tb;
              glitch_cover[0], glitch_cover[1], flip_cover[0], flip_cover[1]);
     $display("locked writes: %0d, counter clears: %0d, glitches together: %0d, all four: %0d",
              lock_cover, clear_cover, multi_cover, all_cover);
+    $display("source locks: %0d, link edges: %0d, pin edges to the link: %0d, marks: %0d, %0d with a clear",
+             source_lock_cover, fire_cover, pin_link_cover, mark_cover, mark_clear_cover);
     if (glitch_cover[0] < MinCover || glitch_cover[1] < MinCover ||
+        source_lock_cover < MinCover || fire_cover < MinCover || pin_link_cover < MinCover ||
+        mark_cover < MinCover || mark_clear_cover < MinAllCover ||
         flip_cover[0] < MinCover || flip_cover[1] < MinCover ||
         lock_cover < MinCover || clear_cover < MinCover ||
         multi_cover < MinCover || all_cover < MinAllCover) begin
