@@ -13,7 +13,13 @@ module kq_trigger_chk
     input logic [NumTriggers-1:0] glitch,
     input logic [NumTriggers-1:0] waiting,
     input logic [            7:0] width    [NumTriggers],
-    input logic [NumTriggers-1:0] err_valid
+    input logic [NumTriggers-1:0] err_valid,
+    input logic [NumTriggers-1:0] source,
+    input logic [NumTriggers-1:0] broken,
+    input logic [NumTriggers-1:0] channel_edge,
+    input logic [NumTriggers-1:0] fire,
+    input logic                   mark_broken,
+    input logic [NumTriggers-1:0] pin_edge
 );
 
   localparam int RunWidth = 9;
@@ -34,6 +40,51 @@ module kq_trigger_chk
   a_glitch_logged :
   assert property (err_valid == glitch_last)
   else $error("kq_trigger_chk: glitch events %b, glitches %b", err_valid, glitch_last);
+
+  // ===========================================================================
+  // Link source
+  // ===========================================================================
+
+  logic [NumTriggers-1:0] source_last;
+  logic [NumTriggers-1:0] waiting_any_last;
+  logic [NumTriggers-1:0] pin_link_last;
+  logic [NumTriggers-1:0] broken_last;
+  logic                   mark_last;
+  logic                   started;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      source_last      <= '0;
+      waiting_any_last <= '0;
+      pin_link_last    <= '0;
+      broken_last      <= '0;
+      mark_last        <= 1'b0;
+      started          <= 1'b0;
+    end else begin
+      source_last      <= source;
+      waiting_any_last <= waiting;
+      pin_link_last    <= edge_seen & source;
+      broken_last      <= broken;
+      mark_last        <= mark_broken;
+      started          <= 1'b1;
+    end
+  end
+
+  a_channel_edge :
+  assert property (channel_edge == ((edge_seen & ~source) | (fire & source)))
+  else $error("kq_trigger_chk: channel edges %b, source %b", channel_edge, source);
+
+  a_pin_edge :
+  assert property (started |-> pin_edge == pin_link_last)
+  else $error("kq_trigger_chk: pin edges to the link %b, expected %b", pin_edge, pin_link_last);
+
+  a_broken_from_mark :
+  assert property (started |-> (broken & ~broken_last) == '0 || mark_last)
+  else $error("kq_trigger_chk: BROKEN set %b without a mark", broken & ~broken_last);
+
+  a_source_locked :
+  assert property (started |-> ((source ^ source_last) & waiting_any_last) == '0)
+  else $error("kq_trigger_chk: source of a waited line changed");
 
   // Previous-cycle values are kept in flops because $past inside this generate
   // loop reads the wrong instance in Verilator 5.052.
@@ -102,5 +153,11 @@ bind kq_trigger kq_trigger_chk u_kq_trigger_chk (
     .glitch   (glitch),
     .waiting  (waiting),
     .width    (width),
-    .err_valid({err[3].valid, err[2].valid, err[1].valid, err[0].valid})
+    .err_valid({err[3].valid, err[2].valid, err[1].valid, err[0].valid}),
+    .source      (source),
+    .broken      (broken),
+    .channel_edge(channel_edge),
+    .fire        (link.fire),
+    .mark_broken (link.mark_broken),
+    .pin_edge    (link.pin_edge)
 );
