@@ -34,6 +34,11 @@ module kq_issue_chk
     input logic                           rdo_cut,
     input logic                           sync_edge,
     input logic                           sync_expiry,
+    input logic                           sync_broken,
+    input logic                           sync_refused,
+    input logic      [   NumTriggers-1:0] trigger_edge,
+    input logic      [   NumTriggers-1:0] trigger_broken,
+    input logic      [TriggerIdWidth-1:0] trigger,
     input logic      [   NumTriggers-1:0] trigger_waiting,
     input logic                           bar_wait,
     input logic                           bar_arrive,
@@ -225,6 +230,22 @@ module kq_issue_chk
   assert property (sync_expiry |-> sync_age + 1'b1 == sync_timeout)
   else $error("kq_issue_chk[%0d]: SYNC timed out early", channel_index);
 
+  a_sync_broken_marked :
+  assert property (sync_broken || sync_refused |-> trigger_broken[trigger])
+  else $error("kq_issue_chk[%0d]: SYNC_BROKEN halt on an unmarked line", channel_index);
+
+  a_sync_broken_no_edge :
+  assert property (sync_broken |-> !trigger_edge[trigger])
+  else $error("kq_issue_chk[%0d]: SYNC_BROKEN halt in the cycle of an edge", channel_index);
+
+  a_sync_broken_halts :
+  assert property (sync_live && trigger_broken[trigger] && !trigger_edge[trigger] |-> sync_broken)
+  else $error("kq_issue_chk[%0d]: SYNC kept waiting on a broken line", channel_index);
+
+  a_sync_broken_code :
+  assert property (sync_broken || sync_refused |=> ##1 err_valid && err_code == ERR_SYNC_BROKEN)
+  else $error("kq_issue_chk[%0d]: SYNC_BROKEN halt logged as %0h", channel_index, err_code);
+
   a_sync_waiting_onehot :
   assert property ($onehot0(trigger_waiting))
   else $error("kq_issue_chk[%0d]: waiting on two triggers", channel_index);
@@ -309,7 +330,7 @@ bind kq_issue kq_issue_chk u_kq_issue_chk (
     .state           (state),
     .go              (start.go),
     .prime           (start.prime),
-    .stop            (stop),
+    .stop            (stop || start.stop),
     .take            (take),
     .pop             (pop),
     .scheduling      (scheduling),
@@ -319,7 +340,7 @@ bind kq_issue kq_issue_chk u_kq_issue_chk (
     .head_duration   (head.duration),
     .timeout_value   (timeout_value),
     .kill            (kill),
-    .wait_halt       (sync_expiry || bar_member || bar_expiry),
+    .wait_halt       (sync_expiry || sync_broken || bar_member || bar_expiry),
     .line_busy       (line_busy),
     .restart         (restart),
     .swap            (end_swap),
@@ -328,6 +349,11 @@ bind kq_issue kq_issue_chk u_kq_issue_chk (
     .rdo_cut         (rdo.cut),
     .sync_edge       (sync_edge),
     .sync_expiry     (sync_expiry),
+    .sync_broken     (sync_broken),
+    .sync_refused    (sync_refused),
+    .trigger_edge    (trig.edge_seen),
+    .trigger_broken  (trig.broken),
+    .trigger         (trigger),
     .trigger_waiting (trig.waiting),
     .bar_wait        (bar_wait),
     .bar_arrive      (bar.arrive),

@@ -59,6 +59,12 @@ module kq_issue
     $error("kq_issue: L_START, L_SYNC, L_BAR or L_SWAP out of range for a lead of L_ANN + 1");
   end
 
+  // A mark in B reaches the trigger unit in B+1, its BROKEN flop in B+2, and
+  // the halt decided then takes effect in B+3.
+  if (LLinkBreak != 3) begin : g_break_check
+    $error("kq_issue: L_LINK_BREAK does not match the registered BROKEN bit");
+  end
+
   typedef enum logic [1:0] {
     WAIT_TIME,
     WAIT_TRIGGER,
@@ -219,9 +225,12 @@ module kq_issue
   slot_t word;
   logic  word_start;
   logic  word_halt;
+  logic  sync_refused;
 
+  // A SYNC on a line already marked broken halts in its own start cycle.
   assign word = slots[Stages];
-  assign word_start = word.valid && !word.halt;
+  assign sync_refused = word.valid && !word.halt && word.is_sync && trig.broken[trigger];
+  assign word_start = word.valid && !word.halt && !sync_refused;
   assign word_halt = word.valid && word.halt;
 
   // ===========================================================================
@@ -256,6 +265,7 @@ module kq_issue
   logic sync_wait;
   logic sync_edge;
   logic sync_expiry;
+  logic sync_broken;
   logic bar_wait;
   logic bar_release;
   logic bar_member;
@@ -269,17 +279,20 @@ module kq_issue
   assign sync_wait = (wait_mode == WAIT_TRIGGER) && sync_live;
   assign sync_edge = sync_wait && trig.edge_seen[trigger];
   assign sync_expiry = sync_wait && due && !trig.edge_seen[trigger];
+  assign sync_broken = sync_wait && trig.broken[trigger] && !trig.edge_seen[trigger];
 
   assign bar_wait = wait_mode == WAIT_BARRIER;
   assign bar_release = bar_wait && bar.release_go;
   assign bar_member = bar_wait && bar.member_failed;
   assign bar_expiry = bar_wait && bar.timed_out;
 
-  assign halt = word_halt || sync_expiry || bar_member || bar_expiry;
+  assign halt = word_halt || sync_refused || sync_broken || sync_expiry || bar_member ||
+      bar_expiry;
 
-  // A stop in the prime cycle acts on the primed channel.
-  assign stopping = stop && ((state == CH_PRIMED) || ((state == CH_RUNNING) && !end_done) ||
-                             start.prime);
+  // A stop in the prime cycle acts on the primed channel. The link stop only
+  // acts on a busy channel.
+  assign stopping = (stop || start.stop) &&
+      ((state == CH_PRIMED) || ((state == CH_RUNNING) && !end_done) || start.prime);
   assign stop_idle = stop && !busy;
   assign kill = halt || stopping;
 
@@ -398,6 +411,11 @@ module kq_issue
     if (word_halt) begin
       halt_code_next = word.halt_code;
       halt_addr_next = word.addr;
+    end else if (sync_refused) begin
+      halt_code_next = ERR_SYNC_BROKEN;
+      halt_addr_next = word.addr;
+    end else if (sync_broken) begin
+      halt_code_next = ERR_SYNC_BROKEN;
     end else if (sync_expiry) begin
       halt_code_next = ERR_SYNC_TIMEOUT;
     end else if (bar_member) begin

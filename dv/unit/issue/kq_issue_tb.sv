@@ -60,6 +60,8 @@ module kq_issue_tb;
   bit                       clear_at_go     [      Units];
   int                       stop_at         [      Units] [$];
   int                       edge_at         [NumTriggers] [$];
+  int                       broken_from     [NumTriggers];
+  int                       link_stop_at    [      Units];
   int                       swap_ready_from [      Units];
   int                       swap_ready_until[      Units];
   logic [ TimeoutWidth-1:0] default_timeout;
@@ -76,6 +78,8 @@ module kq_issue_tb;
   logic [        Units-1:0] stop;
   logic [        Units-1:0] swap_ready;
   logic [  NumTriggers-1:0] edge_seen;
+  logic [  NumTriggers-1:0] broken;
+  logic [        Units-1:0] link_stop;
 
   // Inputs change on the falling edge and hold for the cycle that follows.
   always @(negedge clk) begin
@@ -90,8 +94,10 @@ module kq_issue_tb;
         end
       end
       swap_ready[unit] = (cycle >= swap_ready_from[unit]) && (cycle < swap_ready_until[unit]);
+      link_stop[unit]  = (cycle == link_stop_at[unit]);
     end
     for (int trigger = 0; trigger < NumTriggers; trigger++) begin
+      broken[trigger]    = (broken_from[trigger] >= 0) && (cycle >= broken_from[trigger]);
       edge_seen[trigger] = 1'b0;
       foreach (edge_at[trigger][index]) begin
         if (edge_at[trigger][index] == cycle) begin
@@ -219,9 +225,11 @@ module kq_issue_tb;
     assign start_bus.prime             = prime[unit];
     assign start_bus.go                = go[unit];
     assign start_bus.frames_clear      = frames_clear[unit];
+    assign start_bus.stop              = link_stop[unit];
     assign start_state[unit]           = start_bus.state;
 
     assign trig_bus.edge_seen          = edge_seen;
+    assign trig_bus.broken             = broken;
     assign waiting[unit]               = trig_bus.waiting;
 
     assign control[unit]               = ctrl_bus.ctrl;
@@ -506,6 +514,7 @@ module kq_issue_tb;
       stall_index[unit]      = -1;
       stall_cycles[unit]     = 0;
       stop_at[unit].delete();
+      link_stop_at[unit]     = -1;
       program_bank[unit][0].delete();
       program_bank[unit][1].delete();
       ctrl_at[unit].delete();
@@ -526,6 +535,7 @@ module kq_issue_tb;
     end
     for (int trigger = 0; trigger < NumTriggers; trigger++) begin
       edge_at[trigger].delete();
+      broken_from[trigger] = -1;
     end
   endfunction
 
@@ -828,6 +838,134 @@ module kq_issue_tb;
     expect_starts(2, '{first, first + LSync});
     expect_halt(2, first + LSync + 1, ERR_SYNC_TIMEOUT, 1);
     expect_events(2, '{'{first + LSync + 2, ERR_SYNC_TIMEOUT, 16'd1}});
+  endtask
+
+  // ===========================================================================
+  // SYNC on a broken line
+  // ===========================================================================
+
+  // broken_from is the first cycle in which the channel sees the BROKEN bit,
+  // B + 2 for a mark in B, so the halt comes in max(S, broken_from + 1).
+  task automatic scenario_sync_broken();
+    int first;
+    int sync_zero;
+    int sync_one;
+    int sync_two;
+
+    reset_bench();
+    first = cycle + 20;
+    for (int unit = 0; unit < Units; unit++) begin
+      void'(schedule_start(unit, first - PrimeLead));
+    end
+    sync_zero = first + 3;
+    sync_one  = first + 4;
+    sync_two  = first + 2;
+
+    // Mark while waiting, mark seen one cycle before S, mark seen in S
+    load(0, 0, '{make(OP_STA, 3), make_sync(1, 0), make(OP_STA, 1)});
+    load(1, 0, '{make(OP_WAIT, 4), make_sync(2, 0), make(OP_STA, 1)});
+    load(2, 0, '{make(OP_WAIT, 2), make_sync(3, 0), make(OP_STA, 1)});
+    broken_from[1] = sync_zero + 6;
+    broken_from[2] = sync_one - 1;
+    broken_from[3] = sync_two;
+
+    run_until(first + 20 + LDrain + 5);
+
+    expect_starts(0, '{first, sync_zero});
+    expect_halt(0, sync_zero + 7, ERR_SYNC_BROKEN, 1);
+    expect_events(0, '{'{sync_zero + 8, ERR_SYNC_BROKEN, 16'd1}});
+    expect_value("waiting before the mark", 0, waiting_at[0][sync_zero+6], 4'b0010);
+    expect_value("waiting in the halt cycle", 0, waiting_at[0][sync_zero+7], 4'b0000);
+
+    expect_starts(1, '{first});
+    expect_halt(1, sync_one, ERR_SYNC_BROKEN, 1);
+    expect_events(1, '{'{sync_one + 1, ERR_SYNC_BROKEN, 16'd1}});
+    expect_value("not waiting on a broken line", 1, waiting_at[1][sync_one], 4'b0000);
+
+    expect_starts(2, '{first, sync_two});
+    expect_halt(2, sync_two + 1, ERR_SYNC_BROKEN, 1);
+    expect_events(2, '{'{sync_two + 2, ERR_SYNC_BROKEN, 16'd1}});
+  endtask
+
+  // An edge in the cycle before the halt still wins, a later SYNC on the
+  // marked line halts at its start, and a mark meeting the timeout names the
+  // mark.
+  task automatic scenario_sync_broken_edge();
+    int first;
+    int sync_zero;
+    int resume;
+    int sync_one;
+
+    reset_bench();
+    first = cycle + 20;
+    for (int unit = 0; unit < Units; unit++) begin
+      void'(schedule_start(unit, first - PrimeLead));
+    end
+    sync_zero = first + 3;
+    resume    = sync_zero + 4 + LSync;
+    sync_one  = first + 3;
+
+    load(0, 0, '{make(OP_STA, 3), make_sync(0, 0), make_sync(0, 0), make(OP_STA, 1)});
+    load(1, 0, '{make(OP_STA, 3), make_sync(1, 5), make(OP_STA, 1)});
+    load(2, 0, '{make(OP_STA, 3), make_sync(2, 0), make(OP_STA, 1), make(OP_END, LSwap)});
+    broken_from[0] = sync_zero + 4;
+    edge_at[0].push_back(sync_zero + 4);
+    broken_from[1] = sync_one + 4;
+    edge_at[2].push_back(first + 6);
+    edge_at[2].push_back(first + 7);
+
+    run_until(first + 20 + LSync + LDrain + 5);
+
+    expect_starts(0, '{first, sync_zero});
+    expect_halt(0, resume, ERR_SYNC_BROKEN, 2);
+    expect_events(0, '{'{resume + 1, ERR_SYNC_BROKEN, 16'd2}});
+
+    expect_starts(1, '{first, sync_one});
+    expect_halt(1, sync_one + 5, ERR_SYNC_BROKEN, 1);
+    expect_events(1, '{'{sync_one + 6, ERR_SYNC_BROKEN, 16'd1}});
+
+    expect_starts(2, '{first, first + 3, first + 6 + LSync});
+    expect_end(2, first, first + 7 + LSync, first + 8 + LSync, CH_DONE);
+    expect_events(2, '{});
+  endtask
+
+  // ===========================================================================
+  // Link stop
+  // ===========================================================================
+
+  // The link stop acts like the host stop on a busy channel and leaves an
+  // idle one alone.
+  task automatic scenario_link_stop();
+    int first;
+    int prime_cycle;
+
+    reset_bench();
+    first       = cycle + 20;
+    prime_cycle = first - PrimeLead;
+
+    void'(schedule_start(0, prime_cycle));
+    void'(schedule_start(1, prime_cycle));
+    load(0, 0, '{make(OP_STA, 1), make(OP_WAIT, 1000)});
+    load(1, 0, '{make(OP_STA, 1), make(OP_END, LSwap)});
+    link_stop_at[0] = first + 20;
+    link_stop_at[1] = prime_cycle;
+    link_stop_at[2] = first;
+
+    run_until(first + 25 + LDrain + 5);
+
+    expect_starts(0, '{first, first + 1});
+    expect_end(0, first, first + 21, first + 21, CH_STOPPED);
+    expect_events(0, '{});
+    expect_cuts(0, '{first + 22});
+    expect_value("halt code after the link stop", 0, halt_code[0], ERR_NONE);
+
+    expect_starts(1, '{});
+    expect_end(1, prime_cycle + 1, prime_cycle + 1, prime_cycle + 1, CH_STOPPED);
+    expect_events(1, '{});
+
+    expect_value("idle before the link stop", 2, state_at[2][first], CH_IDLE);
+    expect_value("idle after the link stop", 2, state_at[2][first+5], CH_IDLE);
+    expect_value("failed after the link stop", 2, bar_failed[2], 0);
   endtask
 
   // ===========================================================================
@@ -1285,6 +1423,9 @@ module kq_issue_tb;
     rst_n  = 1'b0;
 
     scenario_sync();
+    scenario_sync_broken();
+    scenario_sync_broken_edge();
+    scenario_link_stop();
     scenario_bar();
     scenario_bar_race();
     scenario_halts();
