@@ -1,5 +1,5 @@
 // =============================================================================
-// kq_channel_tb.sv : program-to-DAC timing test of kq_channel
+// kq_channel_tb.sv : program-to-DAC and link halt test of kq_channel
 // =============================================================================
 
 module kq_channel_tb;
@@ -31,6 +31,12 @@ module kq_channel_tb;
   localparam int OffDuration = 7;
   localparam int EndDuration = LSwap;
   localparam int ActiveCycles = FirstDuration + SecondDuration + WaitDuration + OffDuration;
+
+  // Link runs: stop cycle within the program, and the cycle after the start
+  // in which the channel first sees the BROKEN bit of its SYNC line
+  localparam int StopOffset = FirstDuration + 3;
+  localparam int SyncLine = 1;
+  localparam int BrokenOffset = 6;
 
   // rnd(A * 131071, 17) for the cosine of phase 0
   localparam logic [SampleWidth-1:0] FirstLevel = 16'd16384;
@@ -91,6 +97,7 @@ module kq_channel_tb;
     env_share.count       = '0;
 
     trig.edge_seen        = '0;
+    trig.broken           = broken;
     bar.release_go        = 1'b0;
     bar.timed_out         = 1'b0;
     bar.member_failed     = 1'b0;
@@ -126,11 +133,20 @@ module kq_channel_tb;
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The program has no error, so the channel never logs.
+  // Only the SYNC_BROKEN halts of the link runs are logged.
+  logic [NumTriggers-1:0] broken;
+  err_code_e              allowed_code;
+  int                     event_at     [$];
+  logic [ErrDetailWidth-1:0] event_detail[$];
+
   always @(posedge clk) begin
     if (rst_n && err.valid) begin
-      $display("FAIL cycle %0d: error event %s", cycle, err.code.name());
-      errors <= errors + 1;
+      if (err.code != allowed_code || allowed_code == ERR_NONE) begin
+        $display("FAIL cycle %0d: error event %s", cycle, err.code.name());
+        errors <= errors + 1;
+      end
+      event_at.push_back(cycle);
+      event_detail.push_back(err.detail);
     end
   end
 
@@ -169,6 +185,21 @@ module kq_channel_tb;
     words[2] = control(OP_WAIT, WaitDuration);
     words[3] = pulse(OP_STA, 1'b1, SecondAmp, PulseDurWidth'(OffDuration));
     line     = '0;
+    for (int slot = 0; slot < InstrPerLine; slot++) begin
+      line[slot*InstrWidth+:InstrWidth] = words[slot];
+    end
+    return line;
+  endfunction
+
+  function automatic logic [LineWidth-1:0] sync_line();
+    word_t words[InstrPerLine];
+    logic [LineWidth-1:0] line;
+    words[0]                         = control(OP_SYNC, 0);
+    words[0][SyncTrigMsb:SyncTrigLsb] = TriggerIdWidth'(SyncLine);
+    words[1]                         = pulse(OP_STA, 1'b0, FirstAmp, PulseDurWidth'(FirstDuration));
+    words[2]                         = control(OP_END, EndDuration);
+    words[3]                         = '0;
+    line                             = '0;
     for (int slot = 0; slot < InstrPerLine; slot++) begin
       line[slot*InstrWidth+:InstrWidth] = words[slot];
     end
@@ -226,6 +257,7 @@ module kq_channel_tb;
     start.prime        = 1'b0;
     start.go           = 1'b0;
     start.frames_clear = 1'b0;
+    start.stop         = 1'b0;
   endtask
 
   task automatic register_access(logic write, logic [7:0] offset, logic [31:0] wdata,
@@ -324,11 +356,14 @@ module kq_channel_tb;
   int first_start;
   int skew;
   int active_samples;
+  int cut_word;
 
+  // Words from cut_word on are expected zero, after a stop or in a SYNC.
   initial begin
     first_start    = -RunCycleLimit;
     skew           = 0;
     active_samples = 0;
+    cut_word       = ActiveCycles;
     forever begin
       @(negedge clk);
       if (rst_n) begin
@@ -341,7 +376,7 @@ module kq_channel_tb;
           word   = (sample >= 0) ? sample / Lanes - first_start : -1;
           want_i = '0;
           want_q = '0;
-          if (word >= 0 && word < ActiveCycles) begin
+          if (word >= 0 && word < ActiveCycles && word < cut_word) begin
             want_i = expect_i[word][sample%Lanes];
             want_q = expect_q[word][sample%Lanes];
             active_samples++;
@@ -490,10 +525,93 @@ module kq_channel_tb;
     repeat (LOut) @(negedge clk);
   endtask
 
+  // ===========================================================================
+  // Link runs
+  // ===========================================================================
+
+  task automatic start_channel();
+    @(negedge clk);
+    start.prime = 1'b1;
+    @(negedge clk);
+    start.prime = 1'b0;
+    repeat (PrimeToGo - 1) @(negedge clk);
+    start.go    = 1'b1;
+    first_start = cycle + LAnn + 2;
+    @(negedge clk);
+    start.go = 1'b0;
+  endtask
+
+  task automatic expect_final(string what, int zero, ch_state_e state, err_code_e code);
+    logic [31:0] rdata;
+    while (cycle < zero + LDrain) begin
+      @(negedge clk);
+      if (start.state != CH_DRAINING && cycle > zero && cycle < zero + LDrain) begin
+        $display("FAIL %s: state %s in cycle %0d, draining from %0d", what, start.state.name(),
+                 cycle, zero);
+        errors++;
+      end
+    end
+    @(negedge clk);
+    if (start.state != state) begin
+      $display("FAIL %s: state %s in cycle %0d, expected %s", what, start.state.name(), cycle,
+               state.name());
+      errors++;
+    end
+    register_access(1'b0, RegChStatus, '0, rdata);
+    if (rdata[2:0] != state || rdata[15:8] != code) begin
+      $display("FAIL %s: STATUS %h", what, rdata);
+      errors++;
+    end
+  endtask
+
+  // The link stop in X + L_LINK_STOP reaches the channel one cycle earlier.
+  task automatic link_stop_run();
+    write_coef(identity(1'b0));
+    model_run(identity(1'b0));
+    write_register(RegChSkew, '0);
+    skew     = 0;
+    cut_word = StopOffset;
+    start_channel();
+    while (cycle < first_start + StopOffset - 1) @(negedge clk);
+    start.stop = 1'b1;
+    @(negedge clk);
+    start.stop = 1'b0;
+    expect_final("link stop", first_start + StopOffset, CH_STOPPED, ERR_NONE);
+    repeat (LOut) @(negedge clk);
+  endtask
+
+  // A SYNC halts once it sees the mark, and a later SYNC on the marked line
+  // halts in its start cycle.
+  task automatic sync_broken_runs();
+    int first_halt;
+    write_line(0, sync_line());
+    cut_word     = 0;
+    allowed_code = ERR_SYNC_BROKEN;
+
+    start_channel();
+    while (cycle < first_start + BrokenOffset) @(negedge clk);
+    broken[SyncLine] = 1'b1;
+    first_halt       = first_start + BrokenOffset + 1;
+    expect_final("SYNC on a new mark", first_halt, CH_HALTED, ERR_SYNC_BROKEN);
+
+    start_channel();
+    expect_final("SYNC on a marked line", first_start, CH_HALTED, ERR_SYNC_BROKEN);
+    broken[SyncLine] = 1'b0;
+
+    // Both events come at the same distance from their halts.
+    if (event_at.size() != 2 || event_at[1] - event_at[0] != first_start - first_halt ||
+        event_detail[0] != '0 || event_detail[1] != '0) begin
+      $display("FAIL SYNC_BROKEN events: %p", event_at);
+      errors++;
+    end
+  endtask
+
   initial begin
-    cycle       = 0;
-    errors      = 0;
-    clips_total = 0;
+    cycle        = 0;
+    errors       = 0;
+    clips_total  = 0;
+    broken       = '0;
+    allowed_code = ERR_NONE;
     idle_buses();
 
     repeat (ResetCycles) @(negedge clk);
@@ -505,8 +623,10 @@ module kq_channel_tb;
     for (int index = 0; index < Runs; index++) begin
       run(SkewValue[index], run_coef(index));
     end
+    link_stop_run();
+    sync_broken_runs();
 
-    if (active_samples != Runs * Lanes * ActiveCycles || clips_total == 0) begin
+    if (active_samples != (Runs * ActiveCycles + StopOffset) * Lanes || clips_total == 0) begin
       $display("FAIL kq_channel_tb: %0d active samples checked, %0d clipped", active_samples,
                clips_total);
       errors++;
