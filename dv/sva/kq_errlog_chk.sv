@@ -5,7 +5,7 @@
 module kq_errlog_chk
   import kq_pkg::*;
 #(
-    parameter int NumLanes = 2 * NumChannels + NumTriggers + 2 * NumInputs + 4
+    parameter int NumLanes = 2 * NumChannels + NumTriggers + 2 * NumInputs + 4 + NumLinkLanes
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -16,6 +16,7 @@ module kq_errlog_chk
     input logic [    NumLanes-1:0] grant,
     input logic [    NumLanes-1:0] drop_last,
     input logic                    log_push,
+    input logic [             4:0] push_source,
     input logic                    log_full,
     input logic                    log_pop,
     input logic                    log_empty,
@@ -31,6 +32,7 @@ module kq_errlog_chk
 
   localparam logic [RegDataWidth-1:0] DropsMax = '1;
   localparam int DropsAddWidth = $clog2(NumLanes + 1);
+  localparam int LaneLink = NumLanes - NumLinkLanes;
 
   logic [DropsAddWidth-1:0] drop_count;
   logic [   RegDataWidth:0] drops_sum;
@@ -178,6 +180,18 @@ module kq_errlog_chk
   assert property (!saturated && drops != DropsMax |-> drops_total == drops[5:0] + drops_cleared)
   else $error("kq_errlog_chk: drop counter lost a drop beside a clear");
 
+  // ===========================================================================
+  // Link lanes
+  // ===========================================================================
+
+  logic link_grant;
+
+  assign link_grant = (grant >> LaneLink) != '0;
+
+  a_link_source :
+  assert property (log_push |-> link_grant == (push_source == SRC_LINK))
+  else $error("kq_errlog_chk: record of source %0d from grant %b", push_source, grant);
+
 endmodule
 
 bind kq_errlog kq_errlog_chk #(
@@ -192,6 +206,7 @@ bind kq_errlog kq_errlog_chk #(
     .grant          (grant),
     .drop_last      (drop_last),
     .log_push       (log_push),
+    .push_source    (log_push_data.source),
     .log_full       (log_full),
     .log_pop        (log_pop),
     .log_empty      (log_empty),

@@ -16,6 +16,7 @@ module kq_errlog
            kq_err_if.log     readout          [              NumInputs],
            kq_err_if.log     meas             [NumChannels + NumInputs],
            kq_err_if.log     capture,
+           kq_err_if.log     link             [           NumLinkLanes],
            kq_reg_if.slave   regs,
            kq_run_if.monitor run,
     input  logic             capture_threshold,
@@ -37,7 +38,8 @@ module kq_errlog
   localparam int LaneReadout = LaneHostMem + 1;
   localparam int LaneMeas = LaneReadout + NumInputs;
   localparam int LaneCapture = LaneMeas + NumMeasLanes;
-  localparam int NumLanes = LaneCapture + 1;
+  localparam int LaneLink = LaneCapture + 1;
+  localparam int NumLanes = LaneLink + NumLinkLanes;
 
   localparam int SourceWidth = $clog2(NumErrSources);
   localparam int LaneWidth = $clog2(NumLanes);
@@ -92,7 +94,8 @@ module kq_errlog
     if (lane < LaneReadout) return SRC_HOST_MEM;
     if (lane < LaneMeas) return source_t'(int'(SRC_RO0) + lane - LaneReadout);
     if (lane < LaneCapture) return SRC_MEAS;
-    return SRC_CAPTURE;
+    if (lane < LaneLink) return SRC_CAPTURE;
+    return SRC_LINK;
   endfunction
 
   // ===========================================================================
@@ -126,6 +129,12 @@ module kq_errlog
     assign event_valid[LaneMeas+m]  = meas[m].valid;
     assign event_code[LaneMeas+m]   = meas[m].code;
     assign event_detail[LaneMeas+m] = meas[m].detail;
+  end
+
+  for (genvar k = 0; k < NumLinkLanes; k++) begin : g_link
+    assign event_valid[LaneLink+k]  = link[k].valid;
+    assign event_code[LaneLink+k]   = link[k].code;
+    assign event_detail[LaneLink+k] = link[k].detail;
   end
 
   assign event_valid[LaneTimebase]  = timebase.valid;

@@ -16,6 +16,7 @@ module kq_errlog_formal
     input logic [            NumInputs-1:0] readout_event,
     input logic [NumChannels+NumInputs-1:0] meas_event,
     input logic                             capture_event,
+    input logic [         NumLinkLanes-1:0] link_event,
     input logic                             host_valid,
     input logic                             host_write,
     input logic [                      2:0] host_word,
@@ -24,7 +25,8 @@ module kq_errlog_formal
 );
 
   localparam int NumMeasLanes = NumChannels + NumInputs;
-  localparam int NumLanes = NumChannels + 1 + NumTriggers + 2 + NumInputs + NumMeasLanes + 1;
+  localparam int NumLanes = NumChannels + 1 + NumTriggers + 2 + NumInputs + NumMeasLanes + 1 +
+      NumLinkLanes;
   localparam int TallyWidth = 4;
   localparam int TotalWidth = 6;
   localparam int LogDepth = 16;
@@ -44,6 +46,7 @@ module kq_errlog_formal
   kq_err_if readout[NumInputs] ();
   kq_err_if meas[NumMeasLanes] ();
   kq_err_if capture ();
+  kq_err_if link[NumLinkLanes] ();
   kq_reg_if regs ();
   kq_run_if run ();
 
@@ -73,6 +76,12 @@ module kq_errlog_formal
     assign meas[m].valid  = meas_event[m];
     assign meas[m].code   = ERR_STALE_RESULT;
     assign meas[m].detail = '0;
+  end
+
+  for (genvar k = 0; k < NumLinkLanes; k++) begin : g_link
+    assign link[k].valid  = link_event[k];
+    assign link[k].code   = ERR_LINK_CRC;
+    assign link[k].detail = '0;
   end
 
   assign timebase.valid  = timebase_event;
@@ -113,6 +122,7 @@ module kq_errlog_formal
       .readout          (readout),
       .meas             (meas),
       .capture          (capture),
+      .link             (link),
       .regs             (regs),
       .run              (run),
       .capture_threshold(1'b0),
@@ -145,6 +155,7 @@ module kq_errlog_formal
   logic                      saturated;
 
   assign event_lanes = {
+    link_event,
     capture_event,
     meas_event,
     readout_event,

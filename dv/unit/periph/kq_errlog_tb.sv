@@ -23,7 +23,8 @@ module kq_errlog_tb;
   localparam int LaneReadout = LaneHostMem + 1;
   localparam int LaneMeas = LaneReadout + NumInputs;
   localparam int LaneCapture = LaneMeas + NumMeasLanes;
-  localparam int NumLanes = LaneCapture + 1;
+  localparam int LaneLink = LaneCapture + 1;
+  localparam int NumLanes = LaneLink + NumLinkLanes;
 
   localparam logic [15:0] Window = RegErrlogBase;
   localparam logic [RegDataWidth-1:0] DropsMax = '1;
@@ -55,6 +56,7 @@ module kq_errlog_tb;
   kq_err_if readout_err[NumInputs] ();
   kq_err_if meas_err[NumMeasLanes] ();
   kq_err_if capture_err ();
+  kq_err_if link_err[NumLinkLanes] ();
   kq_reg_if regs ();
   kq_run_if run ();
 
@@ -70,6 +72,7 @@ module kq_errlog_tb;
       .readout          (readout_err),
       .meas             (meas_err),
       .capture          (capture_err),
+      .link             (link_err),
       .regs             (regs),
       .run              (run),
       .capture_threshold(1'b0),
@@ -99,6 +102,11 @@ module kq_errlog_tb;
     assign meas_err[m].code   = event_code[LaneMeas+m];
     assign meas_err[m].detail = event_detail[LaneMeas+m];
   end
+  for (genvar k = 0; k < NumLinkLanes; k++) begin : g_link
+    assign link_err[k].valid  = event_valid[LaneLink+k];
+    assign link_err[k].code   = event_code[LaneLink+k];
+    assign link_err[k].detail = event_detail[LaneLink+k];
+  end
   assign timebase_err.valid  = event_valid[LaneTimebase];
   assign timebase_err.code   = event_code[LaneTimebase];
   assign timebase_err.detail = event_detail[LaneTimebase];
@@ -120,7 +128,8 @@ module kq_errlog_tb;
     if (lane < LaneReadout) return int'(SRC_HOST_MEM);
     if (lane < LaneMeas) return int'(SRC_RO0) + lane - LaneReadout;
     if (lane < LaneCapture) return int'(SRC_MEAS);
-    return int'(SRC_CAPTURE);
+    if (lane < LaneLink) return int'(SRC_CAPTURE);
+    return int'(SRC_LINK);
   endfunction
 
   // ===========================================================================
@@ -172,6 +181,8 @@ module kq_errlog_tb;
   int                          contend_cover;
   int                          irq_cover;
   int                          refill_cover;
+  int                          link_cover;
+  int                          wrap_cover;
 
   task automatic reset_model();
     for (int lane = 0; lane < NumLanes; lane++) begin
@@ -196,7 +207,7 @@ module kq_errlog_tb;
     logic [RegDataWidth-1:0] word;
     word        = '0;
     word[31]    = 1'b1;
-    word[27:24] = 4'(entry.source);
+    word[28:24] = 5'(entry.source);
     word[23:16] = entry.code;
     word[15:0]  = entry.detail;
     return word;
@@ -305,6 +316,8 @@ module kq_errlog_tb;
     contend_cover   = 0;
     irq_cover       = 0;
     refill_cover    = 0;
+    link_cover      = 0;
+    wrap_cover      = 0;
     event_valid     = '0;
     now             = '0;
     run.busy        = '0;
@@ -367,11 +380,24 @@ module kq_errlog_tb;
       end
 
       // Bursts on the lanes of one source: the eight RDO lanes of the
-      // measurement unit or the four trigger lanes in one cycle
+      // measurement unit, the four trigger lanes or the seven link lanes in
+      // one cycle
       burst_now = burst_at == cycle;
       if (burst_now) begin
-        burst_first = (burst_kind == 0) ? LaneMeas : LaneTrigger;
-        burst_count = (burst_kind == 0) ? NumChannels : NumTriggers;
+        case (burst_kind)
+          0: begin
+            burst_first = LaneMeas;
+            burst_count = NumChannels;
+          end
+          1: begin
+            burst_first = LaneTrigger;
+            burst_count = NumTriggers;
+          end
+          default: begin
+            burst_first = LaneLink;
+            burst_count = NumLinkLanes;
+          end
+        endcase
         for (int lane = burst_first; lane < burst_first + burst_count; lane++) begin
           event_valid[lane] = rst_n;
         end
@@ -380,7 +406,7 @@ module kq_errlog_tb;
 
       if (burst_now) begin
         burst_at   = cycle + $urandom_range(200, 600);
-        burst_kind = 1 - burst_kind;
+        burst_kind = (burst_kind + 1) % 3;
       end
 
       // Channel states
@@ -489,6 +515,8 @@ module kq_errlog_tb;
         end
         log_queue.push_back(slot[grant]);
         occupied[grant] = 1'b0;
+        link_cover += int'(grant >= LaneLink);
+        wrap_cover += int'(last_grant >= LaneLink && grant < last_grant);
         last_grant      = grant;
         if (pop) begin
           both_cover++;
@@ -546,11 +574,13 @@ module kq_errlog_tb;
     $display("drops %0d, full cycles %0d, pops %0d, pop with push %0d, contention %0d", drop_cover,
              full_cover, pop_cover, both_cover, contend_cover);
     $display("slot refilled while draining %0d, interrupt causes %0d", refill_cover, irq_cover);
+    $display("link records %0d, wraps from a link lane %0d", link_cover, wrap_cover);
     $display("bursts %0d, all recorded %0d, events counted as drops %0d", burst_total, burst_whole,
              burst_drops);
     if (drop_cover < MinCover || full_cover < MinCover || pop_cover < MinCover ||
         both_cover < MinCover || contend_cover < MinCover || irq_cover < MinCover ||
-        refill_cover < MinCover || burst_total < MinCover || burst_whole < MinCover) begin
+        refill_cover < MinCover || burst_total < MinCover || burst_whole < MinCover ||
+        link_cover < MinCover || wrap_cover < MinCover) begin
       $display("FAIL kq_errlog_tb: coverage below %0d", MinCover);
       errors++;
     end
