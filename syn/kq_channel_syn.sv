@@ -48,10 +48,12 @@ module kq_channel_syn
     input  logic      start_prime,
     input  logic      start_go,
     input  logic      start_frames_clear,
+    input  logic      start_stop,
     output ch_state_e start_state,
 
     // triggers
     input  logic [NumTriggers-1:0] trig_edge_seen,
+    input  logic [NumTriggers-1:0] trig_broken,
     output logic [NumTriggers-1:0] trig_waiting,
 
     // barrier
@@ -139,9 +141,11 @@ module kq_channel_syn
   assign start.prime           = start_prime;
   assign start.go              = start_go;
   assign start.frames_clear    = start_frames_clear;
+  assign start.stop            = start_stop;
   assign start_state           = start.state;
 
   assign trig.edge_seen        = trig_edge_seen;
+  assign trig.broken           = trig_broken;
   assign trig_waiting          = trig.waiting;
 
   assign bar_arrive            = bar.arrive;

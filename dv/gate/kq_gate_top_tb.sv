@@ -113,6 +113,8 @@ module kq_gate_top_tb;
   logic [         1:0] adc_oor_i;
   logic [         3:0] trig_i;
   wire                 irq_o;
+  wire  [        15:0] link_up_tx_o;
+  wire  [        15:0] link_down_tx_o;
 
   kq_top dut (
       .clk           (clk),
@@ -186,7 +188,17 @@ module kq_gate_top_tb;
       .adc_data_i    (adc_data_i),
       .adc_oor_i     (adc_oor_i),
       .trig_i        (trig_i),
-      .irq_o         (irq_o)
+      .irq_o         (irq_o),
+
+      // the link stays idle in this test
+      .link_up_tx_o          (link_up_tx_o),
+      .link_up_rx_i          (16'h0000),
+      .link_up_rx_valid_i    (1'b0),
+      .link_up_rx_latency_i  (8'h00),
+      .link_down_tx_o        (link_down_tx_o),
+      .link_down_rx_i        (16'h0000),
+      .link_down_rx_valid_i  (1'b0),
+      .link_down_rx_latency_i(8'h00)
   );
 
   // ===========================================================================

@@ -86,14 +86,24 @@ module kq_top
 
     // triggers and interrupt
     input  logic [NumTriggers-1:0] trig_i,
-    output logic                   irq_o
+    output logic                   irq_o,
+
+    // chip link
+    output logic [     LinkWordWidth-1:0] link_up_tx_o,
+    input  logic [     LinkWordWidth-1:0] link_up_rx_i,
+    input  logic                          link_up_rx_valid_i,
+    input  logic [LinkRxLatencyWidth-1:0] link_up_rx_latency_i,
+    output logic [     LinkWordWidth-1:0] link_down_tx_o,
+    input  logic [     LinkWordWidth-1:0] link_down_rx_i,
+    input  logic                          link_down_rx_valid_i,
+    input  logic [LinkRxLatencyWidth-1:0] link_down_rx_latency_i
 );
 
   // ===========================================================================
   // Interconnect
   // ===========================================================================
 
-  localparam int NumRegTargets = 9 + NumChannels;
+  localparam int NumRegTargets = 10 + NumChannels;
   localparam int RegTimebase = 0;
   localparam int RegTrigger = 1;
   localparam int RegErrlog = 2;
@@ -102,7 +112,8 @@ module kq_top
   localparam int RegMeas = 6;
   localparam int RegStats = 7;
   localparam int RegCapture = 8;
-  localparam int RegChannel0 = 9;
+  localparam int RegLink = 9;
+  localparam int RegChannel0 = 10;
 
   localparam logic [RegAddrWidth-1:0] RegTargetBase[NumRegTargets] = '{
       RegTimebaseBase,
@@ -114,6 +125,7 @@ module kq_top
       RegMeasBase,
       RegMeasBase + 16'h0100,
       RegCaptureBase,
+      RegLinkBase,
       RegChannelBase + 16'h0000,
       RegChannelBase + 16'h0100,
       RegChannelBase + 16'h0200,
@@ -162,7 +174,10 @@ module kq_top
   kq_err_if readout_err[NumInputs] ();
   kq_err_if meas_err[NumChannels+NumInputs] ();
   kq_err_if capture_err ();
+  kq_err_if link_err[NumLinkLanes] ();
   kq_run_if run_bus ();
+  kq_align_if align_bus ();
+  kq_link_trig_if link_trig_bus ();
 
   // ===========================================================================
   // Host interface
@@ -250,6 +265,7 @@ module kq_top
       .readout          (readout_err),
       .meas             (meas_err),
       .capture          (capture_err),
+      .link             (link_err),
       .regs             (reg_bus[RegErrlog]),
       .run              (run_bus),
       .irq_o            (irq_o),
@@ -269,6 +285,7 @@ module kq_top
       .starts   (start_bus),
       .run      (run_bus),
       .err      (timebase_err),
+      .align    (align_bus),
       .ro_window(ro_window),
       .ro_clear (ro_clear),
       .now      (now)
@@ -280,6 +297,7 @@ module kq_top
       .trig_i(trig_i),
       .regs  (reg_bus[RegTrigger]),
       .trigs (trig_bus),
+      .link  (link_trig_bus),
       .err   (trigger_err)
   );
 
@@ -287,6 +305,28 @@ module kq_top
       .clk  (clk),
       .rst_n(rst_n),
       .bars (bar_bus)
+  );
+
+  // ===========================================================================
+  // Chip link
+  // ===========================================================================
+
+  kq_link u_link (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .link_up_tx_o          (link_up_tx_o),
+      .link_up_rx_i          (link_up_rx_i),
+      .link_up_rx_valid_i    (link_up_rx_valid_i),
+      .link_up_rx_latency_i  (link_up_rx_latency_i),
+      .link_down_tx_o        (link_down_tx_o),
+      .link_down_rx_i        (link_down_rx_i),
+      .link_down_rx_valid_i  (link_down_rx_valid_i),
+      .link_down_rx_latency_i(link_down_rx_latency_i),
+      .now                   (now),
+      .regs                  (reg_bus[RegLink]),
+      .align                 (align_bus),
+      .trig                  (link_trig_bus),
+      .err                   (link_err)
   );
 
   // ===========================================================================
