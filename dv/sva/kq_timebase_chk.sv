@@ -65,13 +65,15 @@ module kq_timebase_chk
   else $error("kq_timebase_chk: load answer without a load");
 
   a_load_idle :
-  assert property (load_taken |-> $past(busy == '0 && prime == '0 && pending == '0 &&
-                                        ro_window == '0))
+  assert property (load_taken |-> $past(
+      busy == '0 && prime == '0 && pending == '0 && ro_window == '0
+  ))
   else $error("kq_timebase_chk: load taken while the chip was not idle");
 
   a_load_refused_busy :
-  assert property (load_refused |-> $past(busy != '0 || prime != '0 || pending != '0 ||
-                                          ro_window != '0))
+  assert property (load_refused |-> $past(
+      busy != '0 || prime != '0 || pending != '0 || ro_window != '0
+  ))
   else $error("kq_timebase_chk: load refused on an idle chip");
 
   a_align_refusal :
@@ -79,7 +81,7 @@ module kq_timebase_chk
   else $error("kq_timebase_chk: START accepted next to a taken load");
 
   a_stop_lag :
-  assert property (link_stop |-> ##(LLinkStop - 2) stop)
+  assert property (link_stop |-> ##(LLinkStop-2) stop)
   else $error("kq_timebase_chk: link stop not passed on in X + L_LINK_STOP - 1");
 
   a_stop_from_link :

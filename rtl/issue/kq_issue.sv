@@ -286,8 +286,7 @@ module kq_issue
   assign bar_member = bar_wait && bar.member_failed;
   assign bar_expiry = bar_wait && bar.timed_out;
 
-  assign halt = word_halt || sync_refused || sync_broken || sync_expiry || bar_member ||
-      bar_expiry;
+  assign halt = word_halt || sync_refused || sync_broken || sync_expiry || bar_member || bar_expiry;
 
   // A stop in the prime cycle acts on the primed channel. The link stop only
   // acts on a busy channel.

@@ -5,13 +5,13 @@
 module kq_trigger
   import kq_pkg::*;
 (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic              [NumTriggers-1:0] trig_i,
-          kq_reg_if.slave                      regs,
-          kq_trig_if.trigger                   trigs [NumChannels],
-          kq_link_trig_if.trigger              link,
-          kq_err_if.source                     err   [NumTriggers]
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                   [NumTriggers-1:0] trig_i,
+          kq_reg_if.slave                           regs,
+          kq_trig_if.trigger                        trigs [NumChannels],
+          kq_link_trig_if.trigger                   link,
+          kq_err_if.source                          err   [NumTriggers]
 );
 
   typedef logic [NumTriggers-1:0] trigger_mask_t;
@@ -94,12 +94,12 @@ module kq_trigger
   end
 
   // Width and source locked while a channel waits on the line
-  assign source_write  = write_request && word == WordSource;
+  assign source_write = write_request && word == WordSource;
   assign source_locked = source_write &&
       |((regs.wdata[TrigSourceLinkLsb+:NumTriggers] ^ source) & waiting);
-  assign locked        = (write_request && |(width_select & waiting)) || source_locked;
-  assign width_write   = write_request ? width_select & ~waiting : '0;
-  assign glitch_clear  = write_request ? glitch_select : '0;
+  assign locked = (write_request && |(width_select & waiting)) || source_locked;
+  assign width_write = write_request ? width_select & ~waiting : '0;
+  assign glitch_clear = write_request ? glitch_select : '0;
   assign broken_clear  = (write_request && word == WordBroken) ?
       regs.wdata[TrigBrokenLinesLsb+:NumTriggers] : '0;
 

@@ -134,10 +134,10 @@ module kq_channel_tb;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Only the SYNC_BROKEN halts of the link runs are logged.
-  logic [NumTriggers-1:0] broken;
-  err_code_e              allowed_code;
-  int                     event_at     [$];
-  logic [ErrDetailWidth-1:0] event_detail[$];
+  logic      [   NumTriggers-1:0] broken;
+  err_code_e                      allowed_code;
+  int                             event_at     [$];
+  logic      [ErrDetailWidth-1:0] event_detail [$];
 
   always @(posedge clk) begin
     if (rst_n && err.valid) begin
@@ -194,12 +194,12 @@ module kq_channel_tb;
   function automatic logic [LineWidth-1:0] sync_line();
     word_t words[InstrPerLine];
     logic [LineWidth-1:0] line;
-    words[0]                         = control(OP_SYNC, 0);
+    words[0] = control(OP_SYNC, 0);
     words[0][SyncTrigMsb:SyncTrigLsb] = TriggerIdWidth'(SyncLine);
-    words[1]                         = pulse(OP_STA, 1'b0, FirstAmp, PulseDurWidth'(FirstDuration));
-    words[2]                         = control(OP_END, EndDuration);
-    words[3]                         = '0;
-    line                             = '0;
+    words[1] = pulse(OP_STA, 1'b0, FirstAmp, PulseDurWidth'(FirstDuration));
+    words[2] = control(OP_END, EndDuration);
+    words[3] = '0;
+    line = '0;
     for (int slot = 0; slot < InstrPerLine; slot++) begin
       line[slot*InstrWidth+:InstrWidth] = words[slot];
     end

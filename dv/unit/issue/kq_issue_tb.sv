@@ -514,7 +514,7 @@ module kq_issue_tb;
       stall_index[unit]      = -1;
       stall_cycles[unit]     = 0;
       stop_at[unit].delete();
-      link_stop_at[unit]     = -1;
+      link_stop_at[unit] = -1;
       program_bank[unit][0].delete();
       program_bank[unit][1].delete();
       ctrl_at[unit].delete();

@@ -517,7 +517,7 @@ module kq_errlog_tb;
         occupied[grant] = 1'b0;
         link_cover += int'(grant >= LaneLink);
         wrap_cover += int'(last_grant >= LaneLink && grant < last_grant);
-        last_grant      = grant;
+        last_grant = grant;
         if (pop) begin
           both_cover++;
         end

@@ -369,30 +369,30 @@ module kq_timebase_tb;
     accept_t              accepted;
     refusal_t             refusal;
 
-    checking       = 1'b0;
-    ro_window      = '0;
-    ro_percent     = 0;
-    start_percent  = 50;
-    cover_code     = '{0, 0, 0};
-    cover_accept   = 0;
-    cover_go       = 0;
-    cover_clear    = 0;
-    cover_ro_clear = '{0, 0};
-    cover_cancel   = 0;
-    cover_edge     = 0;
-    cover_wrap     = 0;
-    cover_load     = '{0, 0};
-    cover_align    = '{0, 0, 0};
-    cover_stop     = 0;
-    jump_phase     = 0;
-    align.load     = 1'b0;
+    checking        = 1'b0;
+    ro_window       = '0;
+    ro_percent      = 0;
+    start_percent   = 50;
+    cover_code      = '{0, 0, 0};
+    cover_accept    = 0;
+    cover_go        = 0;
+    cover_clear     = 0;
+    cover_ro_clear  = '{0, 0};
+    cover_cancel    = 0;
+    cover_edge      = 0;
+    cover_wrap      = 0;
+    cover_load      = '{0, 0};
+    cover_align     = '{0, 0, 0};
+    cover_stop      = 0;
+    jump_phase      = 0;
+    align.load      = 1'b0;
     align.load_time = '0;
-    align.stop     = 1'b0;
-    regs.valid     = 1'b0;
-    regs.write     = 1'b0;
-    regs.addr      = '0;
-    regs.wdata     = '0;
-    regs.wstrb     = '1;
+    align.stop      = 1'b0;
+    regs.valid      = 1'b0;
+    regs.write      = 1'b0;
+    regs.addr       = '0;
+    regs.wdata      = '0;
+    regs.wstrb      = '1;
     reset_model();
 
     forever begin
@@ -439,16 +439,16 @@ module kq_timebase_tb;
       // Link load and stop, kept clear of the forced time base. Some loads are
       // placed next to a START request.
       start_last = start_now;
-      start_now  = regs.valid && regs.write && regs.addr[7:2] == RegStartCmd[7:2];
+      start_now = regs.valid && regs.write && regs.addr[7:2] == RegStartCmd[7:2];
       start_next = (plan_step == PLAN_IMMEDIATE || plan_step == PLAN_ABSOLUTE) &&
           gap + 1 >= RequestGap;
       align.load = rst_n && jump_phase == 0 && (jump_at < 0 || cycle < jump_at - JumpGuard ||
                                                 cycle > jump_at + JumpGuard) &&
           ($urandom_range(999) < LoadPerThousand ||
-           ((start_now || start_last || start_next) && $urandom_range(1) == 0));
+          ((start_now || start_last || start_next) && $urandom_range(1) == 0));
       align.load_time = ($urandom_range(1) == 0) ? model_now + time_t'($urandom_range(0, 3)) :
           time_t'({$urandom, $urandom});
-      align.stop      = rst_n && $urandom_range(999) < StopPerThousand;
+      align.stop = rst_n && $urandom_range(999) < StopPerThousand;
 
       if (!rst_n) begin
         reset_model();
@@ -470,7 +470,7 @@ module kq_timebase_tb;
           expect_taken = 1'b0;
         end
         expect_refused = !expect_taken;
-        cover_load[expect_taken ? 0 : 1]++;
+        cover_load[expect_taken?0 : 1]++;
       end
 
       // A START requested in the cycle before the load is refused after all.

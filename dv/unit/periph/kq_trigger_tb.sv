@@ -27,7 +27,7 @@ module kq_trigger_tb;
   localparam int MinAllCover = 10;
 
   logic [NumTriggers-1:0] trig_i;
-  logic [NumTriggers-1:0] waiting  [NumChannels];
+  logic [NumTriggers-1:0] waiting[NumChannels];
   logic [NumTriggers-1:0] edge_seen[NumChannels];
   logic [NumTriggers-1:0] broken_seen[NumChannels];
 
@@ -87,9 +87,9 @@ module kq_trigger_tb;
   logic [ NumTriggers-1:0] level;
   logic [ NumTriggers-1:0] level_last;
   logic [ NumTriggers-1:0] filtered;
-  int                      stable          [NumTriggers];
-  logic [   WidthBits-1:0] width           [NumTriggers];
-  logic [RegDataWidth-1:0] glitch_count    [NumTriggers];
+  int                      stable            [NumTriggers];
+  logic [   WidthBits-1:0] width             [NumTriggers];
+  logic [RegDataWidth-1:0] glitch_count      [NumTriggers];
 
   logic [ NumTriggers-1:0] expect_edge;
   logic [ NumTriggers-1:0] source;
@@ -104,9 +104,9 @@ module kq_trigger_tb;
   bit                      checking;
 
   // stimulus and coverage
-  int                      hold            [NumTriggers];
-  int                      glitch_cover    [          2];
-  int                      flip_cover      [          2];
+  int                      hold              [NumTriggers];
+  int                      glitch_cover      [          2];
+  int                      flip_cover        [          2];
   int                      lock_cover;
   int                      clear_cover;
   int                      multi_cover;
@@ -148,20 +148,20 @@ module kq_trigger_tb;
   endfunction
 
   task automatic reset_model();
-    sync_first   = '0;
-    level        = '0;
-    level_last   = '0;
-    filtered     = '0;
-    expect_edge  = '0;
-    source       = '0;
-    source_last  = '0;
-    broken       = '0;
-    pin_edge     = '0;
+    sync_first      = '0;
+    level           = '0;
+    level_last      = '0;
+    filtered        = '0;
+    expect_edge     = '0;
+    source          = '0;
+    source_last     = '0;
+    broken          = '0;
+    pin_edge        = '0;
     expect_pin_edge = '0;
-    expect_err   = '0;
-    expect_ack   = 1'b0;
-    expect_error = 1'b0;
-    expect_rdata = '0;
+    expect_err      = '0;
+    expect_ack      = 1'b0;
+    expect_error    = 1'b0;
+    expect_rdata    = '0;
     for (int n = 0; n < NumTriggers; n++) begin
       stable[n]       = 0;
       width[n]        = WidthBits'(1);
@@ -219,35 +219,35 @@ module kq_trigger_tb;
     logic [NumTriggers-1:0] clear;
     logic [NumTriggers-1:0] broken_clear;
     logic [NumTriggers-1:0] source_next;
-    logic [  WidthBits-1:0] width_next  [NumTriggers];
+    logic [  WidthBits-1:0] width_next   [NumTriggers];
     logic [            7:0] offset;
     int                     word;
     int                     run_before;
     logic                   settled;
 
-    checking        = 1'b0;
-    request_percent = RequestPercent;
-    waiting_percent = 2;
-    lock_cover      = 0;
-    clear_cover     = 0;
-    multi_cover     = 0;
-    all_cover       = 0;
+    checking          = 1'b0;
+    request_percent   = RequestPercent;
+    waiting_percent   = 2;
+    lock_cover        = 0;
+    clear_cover       = 0;
+    multi_cover       = 0;
+    all_cover         = 0;
     source_lock_cover = 0;
-    fire_cover      = 0;
-    pin_link_cover  = 0;
-    mark_cover      = 0;
-    mark_clear_cover = 0;
-    link_percent    = 5;
-    link.fire       = '0;
-    link.mark_broken = 1'b0;
-    glitch_cover    = '{0, 0};
-    flip_cover      = '{0, 0};
-    trig_i          = '0;
-    regs.valid      = 1'b0;
-    regs.write      = 1'b0;
-    regs.addr       = '0;
-    regs.wdata      = '0;
-    regs.wstrb      = '1;
+    fire_cover        = 0;
+    pin_link_cover    = 0;
+    mark_cover        = 0;
+    mark_clear_cover  = 0;
+    link_percent      = 5;
+    link.fire         = '0;
+    link.mark_broken  = 1'b0;
+    glitch_cover      = '{0, 0};
+    flip_cover        = '{0, 0};
+    trig_i            = '0;
+    regs.valid        = 1'b0;
+    regs.write        = 1'b0;
+    regs.addr         = '0;
+    regs.wdata        = '0;
+    regs.wstrb        = '1;
     for (int n = 0; n < NumTriggers; n++) begin
       hold[n] = 1;
     end
@@ -416,8 +416,8 @@ module kq_trigger_tb;
       broken          = (broken & ~broken_clear) | (link.mark_broken ? source_last : '0);
       expect_pin_edge = pin_edge & source;
       pin_link_cover += $countones(expect_pin_edge);
-      source_last     = source;
-      source          = source_next;
+      source_last = source;
+      source      = source_next;
 
       // Counters and outputs of the next cycle
       for (int n = 0; n < NumTriggers; n++) begin
@@ -434,7 +434,7 @@ module kq_trigger_tb;
       pin_edge    = flip & level;
       expect_edge = (pin_edge & ~source) | (link.fire & source);
       fire_cover += $countones(link.fire & source);
-      expect_err  = glitch;
+      expect_err = glitch;
       if ($countones(glitch) > 1) begin
         multi_cover++;
       end
@@ -462,8 +462,9 @@ module kq_trigger_tb;
              glitch_cover[0], glitch_cover[1], flip_cover[0], flip_cover[1]);
     $display("locked writes: %0d, counter clears: %0d, glitches together: %0d, all four: %0d",
              lock_cover, clear_cover, multi_cover, all_cover);
-    $display("source locks: %0d, link edges: %0d, pin edges to the link: %0d, marks: %0d, %0d with a clear",
-             source_lock_cover, fire_cover, pin_link_cover, mark_cover, mark_clear_cover);
+    $display(
+        "source locks: %0d, link edges: %0d, pin edges to the link: %0d, marks: %0d, %0d with a clear",
+        source_lock_cover, fire_cover, pin_link_cover, mark_cover, mark_clear_cover);
     if (glitch_cover[0] < MinCover || glitch_cover[1] < MinCover ||
         source_lock_cover < MinCover || fire_cover < MinCover || pin_link_cover < MinCover ||
         mark_cover < MinCover || mark_clear_cover < MinAllCover ||
