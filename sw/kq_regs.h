@@ -25,7 +25,7 @@
 #define KQ_NUM_RESULT_BITS  32u
 #define KQ_NUM_DISC_SETS    4u
 #define KQ_NUM_CORRELATORS  8u
-#define KQ_NUM_ERR_SOURCES  16u
+#define KQ_NUM_ERR_SOURCES  17u
 #define KQ_NUM_IIR_COEFS    4u
 #define KQ_NUM_FIR_TAPS     16u
 #define KQ_LOG_DEPTH        16u
@@ -54,6 +54,22 @@
 #define KQ_L_DRAIN       84u
 #define KQ_MIN_RO_DELAY  4u
 
+// chip link
+#define KQ_L_LINK_TX       5u
+#define KQ_L_LINK_FWD      12u
+#define KQ_L_LINK_ECHO     10u
+#define KQ_L_LINK_CHECK    8u
+#define KQ_L_LINK_DELIVER  12u
+#define KQ_L_LINK_LOAD     10u
+#define KQ_L_LINK_VALID    2u
+#define KQ_L_LINK_PUSH     2u
+#define KQ_L_LINK_EDGE     2u
+#define KQ_L_LINK_STOP     3u
+#define KQ_L_LINK_BREAK    3u
+#define KQ_L_LINK_WAIT     23u
+#define KQ_L_LINK_MIN      16u
+#define KQ_L_LINK_PORT_TX  2u
+
 // =============================================================================
 // Register blocks (AXI4-Lite byte addresses)
 // =============================================================================
@@ -63,6 +79,7 @@
 #define KQ_TRIG_BASE      0x0200u
 #define KQ_LOG_BASE       0x0300u
 #define KQ_ENV_BASE       0x0400u
+#define KQ_LINK_BASE      0x0500u
 #define KQ_CH_BASE0       0x1000u
 #define KQ_CH_SPAN        0x0100u
 #define KQ_RO_BASE0       0x2000u
@@ -128,13 +145,19 @@
 #define KQ_TRIG_WIDTH(n)           (0x00u + 4u * (n))
 #define KQ_TRIG_GLITCH(n)          (0x10u + 4u * (n))
 #define KQ_TRIG_LEVEL              0x20u
+#define KQ_TRIG_SOURCE             0x24u
+#define KQ_TRIG_BROKEN             0x28u
 
 #define KQ_TRIG_WIDTH_RESET        1u
 
-#define KQ_TRIG_WIDTH_W_SHIFT      0u
-#define KQ_TRIG_WIDTH_W_MASK       0x000000ffu
-#define KQ_TRIG_LEVEL_LINES_SHIFT  0u
-#define KQ_TRIG_LEVEL_LINES_MASK   0x0000000fu
+#define KQ_TRIG_WIDTH_W_SHIFT       0u
+#define KQ_TRIG_WIDTH_W_MASK        0x000000ffu
+#define KQ_TRIG_LEVEL_LINES_SHIFT   0u
+#define KQ_TRIG_LEVEL_LINES_MASK    0x0000000fu
+#define KQ_TRIG_SOURCE_LINK_SHIFT   0u
+#define KQ_TRIG_SOURCE_LINK_MASK    0x0000000fu
+#define KQ_TRIG_BROKEN_LINES_SHIFT  0u
+#define KQ_TRIG_BROKEN_LINES_MASK   0x0000000fu
 
 // =============================================================================
 // Error log and interrupt
@@ -154,7 +177,7 @@
 #define KQ_LOG_TIME_HI_BITS_SHIFT   0u
 #define KQ_LOG_TIME_HI_BITS_MASK    0x0000ffffu
 #define KQ_LOG_STICKY_FLAGS_SHIFT   0u
-#define KQ_LOG_STICKY_FLAGS_MASK    0x0000ffffu
+#define KQ_LOG_STICKY_FLAGS_MASK    0x0001ffffu
 
 // Reading LOG_INFO removes the oldest record, so read both time words first.
 #define KQ_LOG_INFO_DETAIL_SHIFT    0u
@@ -162,7 +185,7 @@
 #define KQ_LOG_INFO_CODE_SHIFT      16u
 #define KQ_LOG_INFO_CODE_MASK       0x00ff0000u
 #define KQ_LOG_INFO_SOURCE_SHIFT    24u
-#define KQ_LOG_INFO_SOURCE_MASK     0x0f000000u
+#define KQ_LOG_INFO_SOURCE_MASK     0x1f000000u
 #define KQ_LOG_INFO_VALID_SHIFT     31u
 #define KQ_LOG_INFO_VALID_MASK      0x80000000u
 
@@ -198,6 +221,81 @@
 
 #define KQ_ENV_COUNT_ID_SHIFT  0u
 #define KQ_ENV_COUNT_ID_MASK   0x0000003fu
+
+// =============================================================================
+// Chip link
+// =============================================================================
+
+#define KQ_LINK_CTRL                      0x00u
+#define KQ_LINK_CMD                       0x04u
+#define KQ_LINK_TRIGGER                   0x08u
+#define KQ_LINK_STATUS                    0x0cu
+#define KQ_LINK_DELAY                     0x10u
+#define KQ_LINK_RX_LATENCY                0x14u
+#define KQ_LINK_TRIM                      0x18u
+#define KQ_LINK_TRIG_LATENCY              0x1cu
+#define KQ_LINK_BEACON_INTERVAL           0x20u
+#define KQ_LINK_BEACON_TIMEOUT            0x24u
+#define KQ_LINK_ECHO_INTERVAL             0x28u
+#define KQ_LINK_ECHO_COUNT                0x2cu
+#define KQ_LINK_CRC_ERRORS                0x30u
+#define KQ_LINK_DROPS                     0x34u
+
+#define KQ_LINK_TRIG_LATENCY_RESET        256u
+#define KQ_LINK_BEACON_INTERVAL_RESET     0u
+#define KQ_LINK_BEACON_TIMEOUT_RESET      4096u
+#define KQ_LINK_ECHO_INTERVAL_RESET       1024u
+#define KQ_LINK_ECHO_COUNT_RESET          4u
+
+// A BEACON_INTERVAL of zero sends no BEACON.
+#define KQ_LINK_INTERVAL_MIN              256u
+
+#define KQ_LINK_CTRL_FOLLOWER_SHIFT       0u
+#define KQ_LINK_CTRL_FOLLOWER_MASK        0x00000001u
+#define KQ_LINK_CTRL_STOP_SHIFT           1u
+#define KQ_LINK_CTRL_STOP_MASK            0x00000002u
+#define KQ_LINK_CMD_RESTART_SHIFT         0u
+#define KQ_LINK_CMD_RESTART_MASK          0x00000001u
+#define KQ_LINK_TRIGGER_LINES_SHIFT       0u
+#define KQ_LINK_TRIGGER_LINES_MASK        0x0000000fu
+#define KQ_LINK_STATUS_STATE_SHIFT        0u
+#define KQ_LINK_STATUS_STATE_MASK         0x00000003u
+#define KQ_LINK_STATUS_ODD_SHIFT          2u
+#define KQ_LINK_STATUS_ODD_MASK           0x00000004u
+#define KQ_LINK_STATUS_UP_VALID_SHIFT     3u
+#define KQ_LINK_STATUS_UP_VALID_MASK      0x00000008u
+#define KQ_LINK_STATUS_DOWN_VALID_SHIFT   4u
+#define KQ_LINK_STATUS_DOWN_VALID_MASK    0x00000010u
+#define KQ_LINK_STATUS_EVENTS_SHIFT       8u
+#define KQ_LINK_STATUS_EVENTS_MASK        0x00000700u
+#define KQ_LINK_STATUS_SEQ_SHIFT          16u
+#define KQ_LINK_STATUS_SEQ_MASK           0x00ff0000u
+#define KQ_LINK_DELAY_VALUE_SHIFT         0u
+#define KQ_LINK_DELAY_VALUE_MASK          0x0000ffffu
+#define KQ_LINK_DELAY_RTT_SHIFT           16u
+#define KQ_LINK_DELAY_RTT_MASK            0xffff0000u
+#define KQ_LINK_RX_LATENCY_UP_SHIFT       0u
+#define KQ_LINK_RX_LATENCY_UP_MASK        0x000000ffu
+#define KQ_LINK_RX_LATENCY_DOWN_SHIFT     8u
+#define KQ_LINK_RX_LATENCY_DOWN_MASK      0x0000ff00u
+#define KQ_LINK_TRIM_VALUE_SHIFT          0u
+#define KQ_LINK_TRIM_VALUE_MASK           0x000000ffu
+#define KQ_LINK_TRIG_LATENCY_VALUE_SHIFT  0u
+#define KQ_LINK_TRIG_LATENCY_VALUE_MASK   0x0000ffffu
+#define KQ_LINK_INTERVAL_VALUE_SHIFT      0u
+#define KQ_LINK_INTERVAL_VALUE_MASK       0x0000ffffu
+#define KQ_LINK_ECHO_COUNT_VALUE_SHIFT    0u
+#define KQ_LINK_ECHO_COUNT_VALUE_MASK     0x0000000fu
+#define KQ_LINK_CRC_ERRORS_UP_SHIFT       0u
+#define KQ_LINK_CRC_ERRORS_UP_MASK        0x0000ffffu
+#define KQ_LINK_CRC_ERRORS_DOWN_SHIFT     16u
+#define KQ_LINK_CRC_ERRORS_DOWN_MASK      0xffff0000u
+
+// STATUS state of a follower, a master reads LOCKED
+#define KQ_LINK_STATE_DOWN                0u
+#define KQ_LINK_STATE_MEASURING           1u
+#define KQ_LINK_STATE_ALIGNING            2u
+#define KQ_LINK_STATE_LOCKED              3u
 
 // =============================================================================
 // Channels
@@ -709,6 +807,7 @@ static inline uint64_t kq_desc(uint32_t start, uint32_t length, uint32_t stretch
 #define KQ_ERR_SYNC_TIMEOUT        0x08u
 #define KQ_ERR_BAR_TIMEOUT         0x09u
 #define KQ_ERR_BAR_MEMBER_HALTED   0x0au
+#define KQ_ERR_SYNC_BROKEN         0x0bu
 #define KQ_ERR_COND_LATE           0x10u
 #define KQ_ERR_COND_INVALID        0x11u
 #define KQ_ERR_STALE_RESULT        0x12u
@@ -716,10 +815,12 @@ static inline uint64_t kq_desc(uint32_t start, uint32_t length, uint32_t stretch
 #define KQ_ERR_RDO_COLLISION       0x14u
 #define KQ_ERR_RDO_UPDATE_MODE     0x15u
 #define KQ_ERR_RO_CLEAR_IN_WINDOW  0x16u
+#define KQ_ERR_RDO_CUT             0x17u
 #define KQ_ERR_TRIGGER_GLITCH      0x18u
 #define KQ_ERR_START_TIME          0x20u
 #define KQ_ERR_START_BUSY          0x21u
 #define KQ_ERR_START_RO_CLEAR      0x22u
+#define KQ_ERR_START_ALIGN         0x23u
 #define KQ_ERR_REG_LOCKED          0x28u
 #define KQ_ERR_REG_VALUE           0x29u
 #define KQ_ERR_MEM_LOCKED          0x2au
@@ -727,6 +828,19 @@ static inline uint64_t kq_desc(uint32_t start, uint32_t length, uint32_t stretch
 #define KQ_ERR_SOFT_RESET          0x2cu
 #define KQ_ERR_CAPTURE_OVERFLOW    0x30u
 #define KQ_ERR_CAPTURE_WRITE       0x31u
+#define KQ_ERR_LINK_CRC            0x38u
+#define KQ_ERR_LINK_FRAME          0x39u
+#define KQ_ERR_LINK_ECHO           0x3au
+#define KQ_ERR_LINK_RX_LOST        0x3bu
+#define KQ_ERR_LINK_BEACON         0x3cu
+#define KQ_ERR_LINK_TIMEOUT        0x3du
+#define KQ_ERR_LINK_RTT            0x3eu
+#define KQ_ERR_LINK_LATE           0x3fu
+#define KQ_ERR_LINK_UNLOCKED       0x40u
+#define KQ_ERR_LINK_EVENT_FULL     0x41u
+#define KQ_ERR_LINK_TX_FULL        0x42u
+#define KQ_ERR_LINK_GAP            0x43u
+#define KQ_ERR_LINK_STOP           0x44u
 
 // =============================================================================
 // Error sources
@@ -740,6 +854,7 @@ static inline uint64_t kq_desc(uint32_t start, uint32_t length, uint32_t stretch
 #define KQ_SRC_RO(i)     (12u + (i))
 #define KQ_SRC_MEAS      14u
 #define KQ_SRC_CAPTURE   15u
+#define KQ_SRC_LINK      16u
 
 // =============================================================================
 // Channel states
