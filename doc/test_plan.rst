@@ -41,11 +41,14 @@ log records with the model, and fails on any assertion of the bound checkers.
      - NCO phasors against an exact model, and the spur level over a set of
        frequencies.
    * - ``periph_timebase``, ``periph_trigger``, ``periph_errlog``
-     - START timing and refusals, the glitch filters and their counters, the
-       log slots, drops, drain order and registers.
+     - START timing and refusals, link time-base loads with STARTs in the
+       cycles around them and the link stop, the glitch filters and their
+       counters, link-sourced lines, broken marks and the SOURCE lock, the log
+       slots of all 35 lanes, drops, drain order and registers.
    * - ``cond_cond``, ``cond_ch_regs``, ``cond_channel``
      - Conditioning chain with skew, exact zero and clip counts, the channel
-       registers, and program-to-DAC timing of one channel.
+       registers, program-to-DAC timing of one channel, and its link stop and
+       SYNC_BROKEN halts.
    * - ``condchain_exact``, ``condchain_scipy``
      - FIR and IIR output against an exact model and against SciPy.
    * - ``env_engine``
@@ -53,7 +56,9 @@ log records with the model, and fails on any assertion of the bound checkers.
    * - ``host_regs``, ``host_mem_port``
      - Register port and crossbar, and random AXI4 bursts on the memory port.
    * - ``issue_engine``
-     - Start timing, waits, barriers and halts of the issue engine.
+     - Start timing, waits, barriers and halts of the issue engine, SYNC_BROKEN
+       halts at and one cycle around max(*S*, *B* + L_LINK_BREAK), and the
+       link stop of busy and idle channels.
    * - ``readout_exact``, ``readout_agreement``
      - Demodulator and discriminator against an exact model and against
        NumPy.
@@ -284,6 +289,11 @@ full run.
        queue, the deadline corners and a swap in a skipped conditional.
      - 26
      - none
+   * - ``kq_cover_issue`` (link)
+     - SYNC_BROKEN halts while waiting, at the start and at the timeout, an
+       edge beside a new mark, and a link stop of a busy channel.
+     - 5
+     - not yet run
    * - ``kq_cover_decode``
      - RDO, WAIT, SYNC, BAR and END with condition 1, 2 or 3 at decode.
      - 15
@@ -295,8 +305,8 @@ full run.
        (known)
    * - ``kq_cover_errlog``
      - Every error code pushed into the log.
-     - 29
-     - ``c_queue_underrun`` (known)
+     - 44
+     - ``c_queue_underrun`` (known), the 15 link codes not yet run
    * - ``kq_cover_cond``
      - RF and DC samples in the quadrature correction, FIR, IIR, saturation
        and skew stages.
@@ -322,13 +332,26 @@ full run.
      - 1
      - none
    * - ``kq_cover_trigger``
-     - A trigger glitch one cycle shorter than the filter.
-     - 1
-     - none
+     - A trigger glitch one cycle shorter than the filter, link edges, pin
+       edges passed to the link, broken marks alone and beside a clear, and a
+       locked SOURCE write.
+     - 6
+     - the 5 link points not yet run
+   * - ``kq_cover_timebase``
+     - Time-base loads taken and refused, STARTs requested in the cycle
+       before, in and after a taken load, and a link stop with a busy
+       channel.
+     - 6
+     - not yet run
 
 Condition 3 is illegal and halts at the issue decision. A condition field on
 RDO, WAIT, SYNC, BAR or END is a reserved bit, so the decoder halts the word
 and passes it on as unconditional, and those points are taken at decode.
+
+The chip-link points were added after the last full run. The unit
+testbenches ``periph_timebase``, ``periph_trigger``, ``periph_errlog`` and
+``issue_engine`` hit all 32 of them in a coverage build of one seed each, but
+``make coverage`` has not been run with them.
 
 A full run of ``make coverage`` with 94 tests reached 96.6 % of lines and
 97.6 % of branches. Condition 3 on STF, STP and STAP and a swap that becomes
@@ -406,6 +429,17 @@ statements, testbench counters and tests.
    * - Bank swap during a conditional wait
      - ``kq_cover_issue/c_swap_in_cond_wait``, ``swap_cond_waiting``
      - ``top_ro_feedback``, ``top_bank_swap``
+   * - START one cycle before, in and after a taken time-base load
+     - ``kq_cover_timebase/c_start_before_load``,
+       ``kq_cover_timebase/c_start_in_load``,
+       ``kq_cover_timebase/c_start_after_load``
+     - ``periph_timebase``
+   * - SYNC on a line marked broken, in max(*S*, *B* + L_LINK_BREAK) and one
+       cycle around it
+     - ``kq_cover_issue/c_sync_broken_waiting``,
+       ``kq_cover_issue/c_sync_broken_at_start``,
+       ``kq_cover_issue/c_sync_edge_on_broken``
+     - ``issue_engine``, ``cond_channel``
 
 The cover statement of a swap counts a swap that becomes ready while a
 skipped conditional waits, and the counter counts a conditional that waits

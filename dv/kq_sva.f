@@ -33,4 +33,5 @@ dv/sva/kq_cover_nco.sv
 dv/sva/kq_cover_issue.sv
 dv/sva/kq_cover_errlog.sv
 dv/sva/kq_cover_trigger.sv
+dv/sva/kq_cover_timebase.sv
 dv/sva/kq_cover_decode.sv

@@ -78,6 +78,36 @@ module kq_cover_errlog
   cover property (push && code == ERR_CAPTURE_OVERFLOW);
   c_capture_write :
   cover property (push && code == ERR_CAPTURE_WRITE);
+  c_sync_broken :
+  cover property (push && code == ERR_SYNC_BROKEN);
+  c_start_align :
+  cover property (push && code == ERR_START_ALIGN);
+  c_link_crc :
+  cover property (push && code == ERR_LINK_CRC);
+  c_link_frame :
+  cover property (push && code == ERR_LINK_FRAME);
+  c_link_echo :
+  cover property (push && code == ERR_LINK_ECHO);
+  c_link_rx_lost :
+  cover property (push && code == ERR_LINK_RX_LOST);
+  c_link_beacon :
+  cover property (push && code == ERR_LINK_BEACON);
+  c_link_timeout :
+  cover property (push && code == ERR_LINK_TIMEOUT);
+  c_link_rtt :
+  cover property (push && code == ERR_LINK_RTT);
+  c_link_late :
+  cover property (push && code == ERR_LINK_LATE);
+  c_link_unlocked :
+  cover property (push && code == ERR_LINK_UNLOCKED);
+  c_link_event_full :
+  cover property (push && code == ERR_LINK_EVENT_FULL);
+  c_link_tx_full :
+  cover property (push && code == ERR_LINK_TX_FULL);
+  c_link_gap :
+  cover property (push && code == ERR_LINK_GAP);
+  c_link_stop :
+  cover property (push && code == ERR_LINK_STOP);
 
 endmodule
 

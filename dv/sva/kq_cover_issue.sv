@@ -1,5 +1,5 @@
 // =============================================================================
-// kq_cover_issue.sv : issue, queue and deadline cover points
+// kq_cover_issue.sv : issue, queue, deadline and link cover points
 // =============================================================================
 
 module kq_cover_issue
@@ -22,7 +22,15 @@ module kq_cover_issue
     input logic                            cond_late,
     input logic       [ResultBitWidth-1:0] cond_bit,
     input logic       [ NumResultBits-1:0] delivered,
-    input logic                            swap_ready
+    input logic                            swap_ready,
+    input logic                            sync_wait,
+    input logic                            sync_edge,
+    input logic                            sync_broken,
+    input logic                            sync_refused,
+    input logic                            sync_due,
+    input logic                            line_broken,
+    input logic                            link_stop,
+    input logic                            stopping
 );
 
   logic                      late_last;
@@ -125,6 +133,21 @@ module kq_cover_issue
   c_swap_in_cond_wait :
   cover property (skipping && swap_ready && !swap_ready_last);
 
+  // ===========================================================================
+  // Chip link
+  // ===========================================================================
+
+  c_sync_broken_waiting :
+  cover property (sync_broken);
+  c_sync_broken_at_start :
+  cover property (sync_refused);
+  c_sync_broken_at_timeout :
+  cover property (sync_broken && sync_due);
+  c_sync_edge_on_broken :
+  cover property (sync_wait && sync_edge && line_broken);
+  c_link_stop_busy :
+  cover property (link_stop && stopping);
+
 endmodule
 
 bind kq_issue kq_cover_issue u_kq_cover_issue (
@@ -144,5 +167,13 @@ bind kq_issue kq_cover_issue u_kq_cover_issue (
     .cond_late    (cond_late),
     .cond_bit     (word.cond_bit),
     .delivered    (outcome.delivered),
-    .swap_ready   (instr.swap_ready)
+    .swap_ready   (instr.swap_ready),
+    .sync_wait    (sync_wait),
+    .sync_edge    (sync_edge),
+    .sync_broken  (sync_broken),
+    .sync_refused (sync_refused),
+    .sync_due     (due),
+    .line_broken  (trig.broken[trigger]),
+    .link_stop    (start.stop),
+    .stopping     (stopping)
 );

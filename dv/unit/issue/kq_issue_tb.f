@@ -13,3 +13,4 @@ rtl/issue/kq_barrier.sv
 dv/sva/kq_fifo_chk.sv
 dv/sva/kq_issue_chk.sv
 dv/sva/kq_barrier_chk.sv
+dv/sva/kq_cover_issue.sv

@@ -16,3 +16,6 @@ dv/sva/kq_fifo_chk.sv
 dv/sva/kq_timebase_chk.sv
 dv/sva/kq_trigger_chk.sv
 dv/sva/kq_errlog_chk.sv
+dv/sva/kq_cover_timebase.sv
+dv/sva/kq_cover_trigger.sv
+dv/sva/kq_cover_errlog.sv
