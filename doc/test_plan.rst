@@ -130,10 +130,44 @@ log records with the model, and fails on any assertion of the bound checkers.
      - Host-update mode entered in each cycle from eight cycles before an
        RDO's start to two after it and around the end of its window, and
        RO_DELAY written at the edges of the window's lock.
+   * - ``top_ro_set_edge``
+     - The readout NCO frequency, a rotation, threshold, output shift, weight
+       base and charge set written three, two and one cycle before an RDO's
+       start. The first two are used by the RDO, the third is refused and
+       the RDO runs on the old value.
    * - ``top_random``, ``top_random_ro``
      - Random programs on eight channels with host traffic, and with readout.
    * - ``sw_header``
      - The register header against the register map.
+   * - ``link_port``
+     - Two chip link ports back to back through a line with bit flips and
+       receive valid drops (section 2.1).
+
+2.1 Link port
+-------------
+
+The link port bench connects an UP port and a DOWN port through a delay line
+of 1 to 39 cycles in each direction. The line flips single bits and drops the
+receive valid for runs of 1 to 20 cycles, and the receive latency changes only
+while valid is low. Both ports get TRIGGER, BEACON and ECHO_REQ pushes and
+sequence loads at rates that change every 4,096 cycles, with a quarter of the
+phases pushing a TRIGGER whenever the queue has room. The time base steps by
+one and is now and then loaded with a random value.
+
+The bench holds its own model of the port, written from the frame format, the
+echo rules and the transmit order of the specification. In every cycle it
+compares the transmit word of each port, ``trig_full``, the registered receive
+valid and latency, and every frame report in its cycle *a* + L_LINK_CHECK - 1
+with type, field, payload, arrival time and echo count. The checks include
+the ready cycles of every frame kind, the ECHO_RSP hold and latency, the
+BEACON stamp and sequence number, and CRC errors and cut frames at the
+receiver. A stretch of 70,000 cycles without ECHO_REQ saturates the echo
+count. Each seed runs 400,000 cycles with rare resets, and the bench fails
+when any of its counters of frame kinds, faults and order cases stays below
+20.
+
+A reply waits at most two frame slots, so the hold never saturates at 0xffff
+in this bench, and its saturation is checked by neither simulation nor proof.
 
 3 Formal proofs
 ===============
@@ -242,6 +276,23 @@ The proofs are listed below with their last result.
      - unbounded (k-induction, 2)
      - PASS
 
+   * - ``kq_link_tx``
+     - Frames leave whole with the right CRC, idle words between them, and a
+       start word only after the last word of the frame before. A waiting
+       BEACON, ECHO_REQ or ECHO_RSP starts within 2 x 6 cycles of its ready
+       cycle and never before it.
+     - Package sizes. The trigger queue is never pushed while full, and a
+       slot is pushed only while the other two are empty.
+     - unbounded
+     - PASS
+   * - ``kq_link_tx_crc``
+     - Word 5 of every frame is the CRC of words 0 to 4.
+     - As ``kq_link_tx``. The proof computes its CRC with the same step
+       module as the transmitter, so the link port bench checks the step
+       against its own reference.
+     - unbounded (k-induction, 10)
+     - PASS
+
 The memory port proofs are bounded because neither engine closed the
 unbounded proof of the whole port, and no strengthening invariants for a
 k-induction have been written yet. The check that a B waits for its burst
@@ -293,7 +344,8 @@ full run.
      - SYNC_BROKEN halts while waiting, at the start and at the timeout, an
        edge beside a new mark, and a link stop of a busy channel.
      - 5
-     - not yet run
+     - none in a coverage build of ``issue_engine`` with seed 1 (``make
+       coverage`` not yet run with them)
    * - ``kq_cover_decode``
      - RDO, WAIT, SYNC, BAR and END with condition 1, 2 or 3 at decode.
      - 15
@@ -306,7 +358,8 @@ full run.
    * - ``kq_cover_errlog``
      - Every error code pushed into the log.
      - 44
-     - ``c_queue_underrun`` (known), the 15 link codes not yet run
+     - ``c_queue_underrun`` (known). The 15 link codes were hit in a coverage
+       build of ``periph_errlog`` with seed 1 only.
    * - ``kq_cover_cond``
      - RF and DC samples in the quadrature correction, FIR, IIR, saturation
        and skew stages.
@@ -336,22 +389,30 @@ full run.
        edges passed to the link, broken marks alone and beside a clear, and a
        locked SOURCE write.
      - 6
-     - the 5 link points not yet run
+     - none. The 5 link points were hit in a coverage build of
+       ``periph_trigger`` with seed 1 only.
    * - ``kq_cover_timebase``
      - Time-base loads taken and refused, STARTs requested in the cycle
        before, in and after a taken load, and a link stop with a busy
        channel.
      - 6
-     - not yet run
+     - none in a coverage build of ``periph_timebase`` with seed 1 (``make
+       coverage`` not yet run with them)
+   * - ``kq_cover_link_port``
+     - A CRC error, a frame cut by the receive valid, a saturated echo count,
+       a full trigger queue, a BEACON, ECHO_REQ or ECHO_RSP sent ahead of a
+       ready TRIGGER, a BEACON right after a TRIGGER and a replaced ECHO_RSP.
+     - 7
+     - none in a coverage build of ``link_port`` with seed 1 (``make
+       coverage`` not yet run with them)
 
 Condition 3 is illegal and halts at the issue decision. A condition field on
 RDO, WAIT, SYNC, BAR or END is a reserved bit, so the decoder halts the word
 and passes it on as unconditional, and those points are taken at decode.
 
-The chip-link points were added after the last full run. The unit
-testbenches ``periph_timebase``, ``periph_trigger``, ``periph_errlog`` and
-``issue_engine`` hit all 32 of them in a coverage build of one seed each, but
-``make coverage`` has not been run with them.
+The chip-link points of the time base, triggers, issue engine and log were
+added after the last full run, and their unit testbenches hit all 32 of them.
+At the top level they stay unhit until the testbench drives the link ports.
 
 A full run of ``make coverage`` with 94 tests reached 96.6 % of lines and
 97.6 % of branches. Condition 3 on STF, STP and STAP and a swap that becomes
