@@ -15,8 +15,10 @@ module kq_issue_queue_formal
     input logic prime,
     input logic go,
     input logic frames_clear,
+    input logic link_stop,
 
     input logic [  NumTriggers-1:0] edge_seen,
+    input logic [  NumTriggers-1:0] broken,
     input logic                     release_go,
     input logic                     timed_out,
     input logic                     member_failed,
@@ -66,7 +68,9 @@ module kq_issue_queue_formal
   assign start.prime           = prime;
   assign start.go              = go;
   assign start.frames_clear    = frames_clear;
+  assign start.stop            = link_stop;
   assign trig.edge_seen        = edge_seen;
+  assign trig.broken           = broken;
   assign bar.release_go        = release_go;
   assign bar.timed_out         = timed_out;
   assign bar.member_failed     = member_failed;
