@@ -1619,7 +1619,8 @@ state and takes it only when the chip is idle in that cycle: no channel busy,
 no prime in flight, no accepted START waiting for its start cycle and no
 readout window open. A START whose write is accepted in cycle *C* = *L* - 2 or
 *L* - 1 was timed against the old time base and is refused when the load is
-taken (code ``START_ALIGN``, logged in *C* + L_REG like every refusal). A
+taken (code ``START_ALIGN``, logged in *C* + L_REG like every refusal), and
+that code is logged even when another refusal applies as well. A
 START accepted in *C* = *L* - 3 or earlier makes the chip busy, so the load is
 refused, and a START accepted in *C* >= *L* is judged against the new time
 base. When the load is taken, the follower is LOCKED from cycle *L* + 1 and
