@@ -1619,7 +1619,8 @@ state and takes it only when the chip is idle in that cycle: no channel busy,
 no prime in flight, no accepted START waiting for its start cycle and no
 readout window open. A START whose write is accepted in cycle *C* = *L* - 2 or
 *L* - 1 was timed against the old time base and is refused when the load is
-taken (code ``START_ALIGN``, logged in *C* + L_REG like every refusal). A
+taken (code ``START_ALIGN``, logged in *C* + L_REG like every refusal), and
+that code is logged even when another refusal applies as well. A
 START accepted in *C* = *L* - 3 or earlier makes the chip busy, so the load is
 refused, and a START accepted in *C* >= *L* is judged against the new time
 base. When the load is taken, the follower is LOCKED from cycle *L* + 1 and
@@ -1695,7 +1696,11 @@ that is link-sourced in that cycle. A SYNC on a broken line halts its channel
 SYNC's start cycle, unless it took an edge before that cycle. A SYNC that
 starts later on a line that is still marked halts in its start cycle *S*. A
 mark stays until the host writes one to its bit. A clear and a new mark in the
-same cycle leave the bit set. So a chip that lost a trigger never resumes on a
+same cycle leave the bit set. The mark reaches the trigger unit in *B* + 1 and
+the channels see the BROKEN bit from *B* + 2, which sets L_LINK_BREAK to 3.
+When the halt falls in the cycle of the SYNC's timeout, the code is
+``SYNC_BROKEN``. A BROKEN bit halts a SYNC on its line whatever the line's
+source, so the host clears it when it returns a line to its pin. So a chip that lost a trigger never resumes on a
 later one, which would leave it one trigger period behind the other chips.
 
 12.7 Transmit order
@@ -1775,7 +1780,7 @@ L_LINK_VALID    2       change of a receive valid to its event cycle
 L_LINK_PUSH     2       BEACON or ECHO_REQ interval point to its ready cycle
 L_LINK_EDGE     2       master link edge *E* to its accept or drop
 L_LINK_STOP     3       lock-loss event to the stop of the channels
-L_LINK_BREAK    2       broken mark to the first SYNC halt it causes
+L_LINK_BREAK    3       broken mark to the first SYNC halt it causes
 L_LINK_WAIT     23      ready cycle of a TRIGGER to its latest start
 L_LINK_MIN      16      least TRIG_LATENCY value
 ==============  ======  ===================================================================

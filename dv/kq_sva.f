@@ -34,5 +34,6 @@ dv/sva/kq_cover_nco.sv
 dv/sva/kq_cover_issue.sv
 dv/sva/kq_cover_errlog.sv
 dv/sva/kq_cover_trigger.sv
+dv/sva/kq_cover_timebase.sv
 dv/sva/kq_cover_decode.sv
 dv/sva/kq_cover_link_port.sv
