@@ -66,4 +66,5 @@ rtl/capture/kq_cap_raw.sv
 rtl/capture/kq_cap_admit.sv
 rtl/capture/kq_cap_burst.sv
 rtl/capture/kq_capture.sv
+rtl/link/kq_link_events.sv
 rtl/top/kq_top.sv
