@@ -67,4 +67,8 @@ rtl/capture/kq_cap_admit.sv
 rtl/capture/kq_cap_burst.sv
 rtl/capture/kq_capture.sv
 rtl/link/kq_link_events.sv
+rtl/link/kq_link_regs.sv
+rtl/link/kq_link_echo.sv
+rtl/link/kq_link_lock.sv
+rtl/link/kq_link.sv
 rtl/top/kq_top.sv

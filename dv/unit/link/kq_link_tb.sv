@@ -1,0 +1,688 @@
+// =============================================================================
+// kq_link_tb.sv : three chips on the chip link
+// =============================================================================
+
+module kq_link_tb;
+  import kq_pkg::*;
+
+  localparam int Chips = 3;
+  localparam int Hops = Chips - 1;
+  localparam int HistoryDepth = 256;
+  localparam int Master = 0;
+
+  typedef logic [LinkWordWidth-1:0] word_t;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  int errors;
+  int cycle;
+
+  // ===========================================================================
+  // Chain settings
+  // ===========================================================================
+
+  // Hop h joins chip h (DOWN) to chip h + 1 (UP). The DOWN direction has the
+  // fixed part, an asymmetry and the UP latency of the receiver; the UP
+  // direction has the fixed part and the DOWN latency of chip h.
+  int    hop_fixed     [Hops];
+  int    hop_asymmetry [Hops] = '{0, 1};
+  logic  hop_corrupt   [Hops];
+  logic  up_valid_in   [Chips];
+  logic  down_valid_in [Chips];
+  int    up_latency    [Chips] = '{0, 5, 4};
+  int    down_latency  [Chips] = '{3, 6, 0};
+  logic  refuse_load   [Chips];
+
+  // ===========================================================================
+  // Chips
+  // ===========================================================================
+
+  word_t                   up_tx      [Chips];
+  word_t                   down_tx    [Chips];
+  word_t                   up_rx      [Chips];
+  word_t                   down_rx    [Chips];
+  time_t                   now        [Chips];
+  logic                    reg_valid  [Chips];
+  logic                    reg_write  [Chips];
+  logic [RegAddrWidth-1:0] reg_addr   [Chips];
+  logic [RegDataWidth-1:0] reg_wdata  [Chips];
+  logic                    reg_ack    [Chips];
+  logic                    reg_error  [Chips];
+  err_code_e               reg_code   [Chips];
+  logic [RegDataWidth-1:0] reg_rdata  [Chips];
+  logic [NumTriggers-1:0]  pin_edge   [Chips];
+  logic [NumTriggers-1:0]  fire       [Chips];
+  logic                    mark_broken[Chips];
+  logic                    load_stop  [Chips];
+  link_state_e             state      [Chips];
+  logic [NumLinkLanes-1:0] lane_valid [Chips];
+  err_code_e               lane_code  [Chips][NumLinkLanes];
+  logic [ErrDetailWidth-1:0] lane_detail[Chips][NumLinkLanes];
+
+  for (genvar c = 0; c < Chips; c++) begin : g_chip
+    kq_reg_if regs ();
+    kq_align_if align ();
+    kq_link_trig_if trig ();
+    kq_err_if err[NumLinkLanes] ();
+
+    kq_link u_link (
+        .clk                   (clk),
+        .rst_n                 (rst_n),
+        .link_up_tx_o          (up_tx[c]),
+        .link_up_rx_i          (up_rx[c]),
+        .link_up_rx_valid_i    (up_valid_in[c]),
+        .link_up_rx_latency_i  (LinkRxLatencyWidth'(up_latency[c])),
+        .link_down_tx_o        (down_tx[c]),
+        .link_down_rx_i        (down_rx[c]),
+        .link_down_rx_valid_i  (down_valid_in[c]),
+        .link_down_rx_latency_i(LinkRxLatencyWidth'(down_latency[c])),
+        .now                   (now[c]),
+        .regs                  (regs),
+        .align                 (align),
+        .trig                  (trig),
+        .err                   (err)
+    );
+
+    assign regs.valid   = reg_valid[c];
+    assign regs.write   = reg_write[c];
+    assign regs.addr    = reg_addr[c];
+    assign regs.wdata   = reg_wdata[c];
+    assign regs.wstrb   = '1;
+    assign reg_ack[c]   = regs.ack;
+    assign reg_error[c] = regs.error;
+    assign reg_code[c]  = regs.error_code;
+    assign reg_rdata[c] = regs.rdata;
+
+    assign trig.pin_edge  = pin_edge[c];
+    assign fire[c]        = trig.fire;
+    assign mark_broken[c] = trig.mark_broken;
+    assign load_stop[c]   = align.stop;
+    assign state[c]       = u_link.state;
+
+    for (genvar k = 0; k < NumLinkLanes; k++) begin : g_lane
+      assign lane_valid[c][k]  = err[k].valid;
+      assign lane_code[c][k]   = err[k].code;
+      assign lane_detail[c][k] = err[k].detail;
+    end
+
+    // Time base model: the chips leave reset with different times, and a load
+    // in cycle L is judged in L and shows in L + 1.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        now[c]        <= time_t'(1000 * c + 17);
+        align.taken   <= 1'b0;
+        align.refused <= 1'b0;
+      end else begin
+        now[c]        <= (align.load && !refuse_load[c]) ? align.load_time : now[c] + 1'b1;
+        align.taken   <= align.load && !refuse_load[c];
+        align.refused <= align.load && refuse_load[c];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Delay lines
+  // ===========================================================================
+
+  word_t down_history[Hops][HistoryDepth];
+  word_t up_history  [Hops][HistoryDepth];
+  int    down_frame_word[Hops];
+
+  function automatic int down_delay(int h);
+    return hop_fixed[h] + hop_asymmetry[h] + up_latency[h+1];
+  endfunction
+
+  function automatic int up_delay(int h);
+    return hop_fixed[h] + down_latency[h];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int h = 0; h < Hops; h++) begin
+      word_t word;
+      word = down_tx[h];
+      if (down_frame_word[h] == 0 && word[15:4] == LinkStartMark) begin
+        down_frame_word[h] <= 1;
+        if (hop_corrupt[h] && word[3:0] == FRAME_TRIGGER) begin
+          down_frame_word[h] <= 11;
+          hop_corrupt[h]     <= 1'b0;
+        end
+      end else if (down_frame_word[h] == 14) begin
+        word = word ^ 16'h0001;
+        down_frame_word[h] <= 0;
+      end else if (down_frame_word[h] != 0) begin
+        down_frame_word[h] <= (down_frame_word[h] == 5) ? 0 : down_frame_word[h] + 1;
+      end
+      down_history[h][cycle%HistoryDepth] <= word;
+      up_history[h][cycle%HistoryDepth]   <= up_tx[h+1];
+    end
+    cycle <= rst_n ? cycle + 1 : 0;
+  end
+
+  always_comb begin
+    up_rx[Master]        = '0;
+    down_rx[Chips-1]     = '0;
+    for (int h = 0; h < Hops; h++) begin
+      up_rx[h+1] = down_history[h][(cycle-down_delay(h)+HistoryDepth)%HistoryDepth];
+      down_rx[h] = up_history[h][(cycle-up_delay(h)+HistoryDepth)%HistoryDepth];
+    end
+  end
+
+  // ===========================================================================
+  // Monitors
+  // ===========================================================================
+
+  typedef struct {
+    time_t       at;
+    int          lane;
+    err_code_e   code;
+    logic [15:0] detail;
+  } record_t;
+
+  typedef struct {
+    int                     at_cycle;
+    time_t                  at;
+    logic [NumTriggers-1:0] lines;
+  } firing_t;
+
+  record_t records[Chips][$];
+  firing_t firings[Chips][$];
+  int      marks[Chips];
+  int      stops[Chips];
+  time_t   stop_time[Chips];
+  time_t   last_beacon_event[Chips];
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < Chips; c++) begin
+        for (int k = 0; k < NumLinkLanes; k++) begin
+          if (lane_valid[c][k]) begin
+            records[c].push_back('{now[c] - 1, k, lane_code[c][k], lane_detail[c][k]});
+          end
+        end
+        if (fire[c] != '0) begin
+          firings[c].push_back('{cycle, now[c], fire[c]});
+        end
+        if (mark_broken[c]) begin
+          marks[c] <= marks[c] + 1;
+        end
+        if (load_stop[c]) begin
+          stops[c]     <= stops[c] + 1;
+          stop_time[c] <= now[c];
+        end
+      end
+    end
+  end
+
+  // good BEACONs at the UP port of each follower, by event cycle
+  int up_frame_word[Chips];
+
+  always_ff @(posedge clk) begin
+    for (int c = 1; c < Chips; c++) begin
+      if (up_valid_in[c] && up_frame_word[c] == 0 && up_rx[c][15:4] == LinkStartMark) begin
+        up_frame_word[c] <= 5;
+        if (up_rx[c][3:0] == FRAME_BEACON) begin
+          last_beacon_event[c] <= now[c] + LLinkCheck;
+        end
+      end else if (up_frame_word[c] != 0) begin
+        up_frame_word[c] <= up_frame_word[c] - 1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Register access
+  // ===========================================================================
+
+  task automatic idle_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // The request is on the bus in cycle C + 1 and the response in C + 2.
+  task automatic access(int c, logic write, logic [7:0] offset, logic [31:0] data,
+                        output logic [31:0] rdata, output logic error);
+    @(negedge clk);
+    reg_valid[c] = 1'b1;
+    reg_write[c] = write;
+    reg_addr[c]  = RegLinkBase | RegAddrWidth'(offset);
+    reg_wdata[c] = data;
+    @(negedge clk);
+    reg_valid[c] = 1'b0;
+    if (!reg_ack[c]) begin
+      $display("ERROR: chip %0d: no ack at offset 0x%02x", c, offset);
+      errors++;
+    end
+    rdata = reg_rdata[c];
+    error = reg_error[c];
+  endtask
+
+  task automatic write_reg(int c, logic [7:0] offset, logic [31:0] data);
+    logic [31:0] rdata;
+    logic        error;
+    access(c, 1'b1, offset, data, rdata, error);
+    if (error || rdata != '0) begin
+      $display("ERROR: chip %0d: write 0x%0x to 0x%02x refused", c, data, offset);
+      errors++;
+    end
+  endtask
+
+  task automatic read_reg(int c, logic [7:0] offset, output logic [31:0] value);
+    logic error;
+    access(c, 1'b0, offset, '0, value, error);
+    if (error) begin
+      $display("ERROR: chip %0d: read of 0x%02x refused", c, offset);
+      errors++;
+    end
+  endtask
+
+  task automatic expect_equal(string what, longint got, longint want);
+    if (got != want) begin
+      $display("ERROR: %s: got %0d, expected %0d", what, got, want);
+      errors++;
+    end
+  endtask
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  task automatic wait_locked(int c, int limit);
+    int waited;
+    waited = 0;
+    while (state[c] != LINK_LOCKED && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (state[c] != LINK_LOCKED) begin
+      $display("ERROR: chip %0d: not LOCKED after %0d cycles", c, limit);
+      errors++;
+    end
+    @(posedge clk);
+  endtask
+
+  task automatic check_times_equal(string when);
+    @(negedge clk);
+    for (int c = 1; c < Chips; c++) begin
+      if (now[c] != now[Master]) begin
+        $display("ERROR: %s: time of chip %0d is %0d, master %0d", when, c, now[c], now[Master]);
+        errors++;
+      end
+    end
+  endtask
+
+  function automatic int count_records(int c, err_code_e code);
+    int count;
+    count = 0;
+    foreach (records[c][k]) begin
+      if (records[c][k].code == code) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int find_record(int c, err_code_e code);
+    foreach (records[c][k]) begin
+      if (records[c][k].code == code) begin
+        return k;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic expect_record(int c, err_code_e code, int lane, longint at, int detail);
+    int index;
+    index = find_record(c, code);
+    if (index < 0) begin
+      $display("ERROR: chip %0d: no %s record", c, code.name());
+      errors++;
+    end else begin
+      expect_equal($sformatf("chip %0d %s lane", c, code.name()), records[c][index].lane, lane);
+      if (at >= 0) begin
+        expect_equal($sformatf("chip %0d %s time", c, code.name()), records[c][index].at, at);
+      end
+      if (detail >= 0) begin
+        expect_equal($sformatf("chip %0d %s detail", c, code.name()),
+                     records[c][index].detail, detail);
+      end
+    end
+  endtask
+
+  task automatic show_records();
+    for (int c = 0; c < Chips; c++) begin
+      foreach (records[c][k]) begin
+        $display("chip %0d record at %0d lane %0d %s detail 0x%04x", c, records[c][k].at,
+                 records[c][k].lane, records[c][k].code.name(), records[c][k].detail);
+      end
+    end
+  endtask
+
+  task automatic clear_monitors();
+    show_records();
+    for (int c = 0; c < Chips; c++) begin
+      records[c].delete();
+      firings[c].delete();
+      marks[c] = 0;
+      stops[c] = 0;
+    end
+  endtask
+
+  // Every chip must fire the lines once, in one cycle and at the target.
+  task automatic expect_fired(int chips_mask, time_t target, logic [NumTriggers-1:0] lines);
+    int master_cycle;
+    master_cycle = -1;
+    foreach (firings[Master][k]) begin
+      if ((firings[Master][k].lines & lines) != '0) begin
+        master_cycle = firings[Master][k].at_cycle;
+      end
+    end
+    for (int c = 0; c < Chips; c++) begin
+      int count;
+      count = 0;
+      foreach (firings[c][k]) begin
+        if ((firings[c][k].lines & lines) != '0) begin
+          count++;
+          if (chips_mask[c]) begin
+            expect_equal($sformatf("chip %0d fire time", c), firings[c][k].at, target);
+            expect_equal($sformatf("chip %0d fire cycle", c), firings[c][k].at_cycle,
+                         master_cycle);
+            expect_equal($sformatf("chip %0d fire lines", c), firings[c][k].lines, lines);
+          end
+        end
+      end
+      expect_equal($sformatf("chip %0d firings of lines %0b", c, lines), count,
+                   chips_mask[c] ? 1 : 0);
+    end
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  logic [31:0] value;
+  logic        refused;
+  time_t       edge_time;
+  int          lock_order[$];
+  link_state_e last_state[Chips];
+
+  // state changes of every chip, in order
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < Chips; c++) begin
+      last_state[c] <= state[c];
+      if (rst_n && state[c] != last_state[c]) begin
+        if (state[c] == LINK_LOCKED) begin
+          lock_order.push_back(c);
+        end
+        $display("%0d: chip %0d %s", cycle, c, state[c].name());
+      end
+    end
+  end
+
+  initial begin
+    errors = 0;
+    rst_n  = 1'b0;
+    for (int h = 0; h < Hops; h++) begin
+      hop_fixed[h] = 4 + int'($urandom_range(20));
+    end
+    $display("fixed delays %0d and %0d", hop_fixed[0], hop_fixed[1]);
+    for (int c = 0; c < Chips; c++) begin
+      reg_valid[c]     = 1'b0;
+      reg_write[c]     = 1'b0;
+      reg_addr[c]      = '0;
+      reg_wdata[c]     = '0;
+      pin_edge[c]      = '0;
+      refuse_load[c]   = 1'b0;
+      up_valid_in[c]   = c != Master;
+      down_valid_in[c] = c != Chips - 1;
+      marks[c]         = 0;
+      stops[c]         = 0;
+      up_frame_word[c] = 0;
+    end
+    for (int h = 0; h < Hops; h++) begin
+      hop_corrupt[h]     = 1'b0;
+      down_frame_word[h] = 0;
+    end
+    idle_cycles(4);
+    @(negedge clk);
+    rst_n = 1'b1;
+    idle_cycles(2);
+
+    // -------------------------------------------------------------------------
+    // Reset values and refusals
+    // -------------------------------------------------------------------------
+
+    read_reg(1, RegLinkStatus, value);
+    expect_equal("STATUS after reset", value, 32'h1b);
+    read_reg(1, RegLinkTrigLatency, value);
+    expect_equal("TRIG_LATENCY after reset", value, LinkTrigLatencyReset);
+    access(Master, 1'b1, RegLinkTrigLatency, LLinkMin - 1, value, refused);
+    expect_equal("TRIG_LATENCY below L_LINK_MIN refused", refused, 1);
+    expect_equal("refusal code", reg_code[Master] == ERR_REG_VALUE, 1);
+    access(Master, 1'b1, RegLinkBeaconInterval, LinkIntervalMin - 1, value, refused);
+    expect_equal("BEACON_INTERVAL 255 refused", refused, 1);
+    access(Master, 1'b1, RegLinkEchoInterval, 100, value, refused);
+    expect_equal("ECHO_INTERVAL 100 refused", refused, 1);
+    access(Master, 1'b1, RegLinkBeaconTimeout, 0, value, refused);
+    expect_equal("BEACON_TIMEOUT 0 refused", refused, 1);
+    read_reg(Master, RegLinkTrigLatency, value);
+    expect_equal("TRIG_LATENCY kept", value, LinkTrigLatencyReset);
+
+    // -------------------------------------------------------------------------
+    // Lock from reset
+    // -------------------------------------------------------------------------
+
+    $display("lock from reset");
+    write_reg(2, RegLinkTrim, 1);
+    for (int c = 0; c < Chips; c++) begin
+      write_reg(c, RegLinkBeaconInterval, 256);
+    end
+    for (int c = 1; c < Chips; c++) begin
+      write_reg(c, RegLinkEchoInterval, 256);
+      write_reg(c, RegLinkEchoCount, 2);
+      write_reg(c, RegLinkCtrl, 1);
+    end
+    wait_locked(1, 5000);
+    wait_locked(2, 5000);
+    expect_equal("first chip to lock", lock_order.size() > 0 ? lock_order[0] : -1, 1);
+    expect_equal("second chip to lock", lock_order.size() > 1 ? lock_order[1] : -1, 2);
+    check_times_equal("after lock");
+
+    // D = floor((RTT - r_up - r_down) / 2) + r_up + TRIM
+    read_reg(1, RegLinkDelay, value);
+    expect_equal("chip 1 delay", value[15:0], hop_fixed[0] + up_latency[1]);
+    expect_equal("chip 1 RTT", value[31:16],
+                 2 * hop_fixed[0] + up_latency[1] + down_latency[Master]);
+    read_reg(1, RegLinkRxLatency, value);
+    expect_equal("chip 1 latencies", value[15:0], 16'h0305);
+    read_reg(1, RegLinkStatus, value);
+    expect_equal("chip 1 odd", value[LinkStatusOddLsb], 0);
+    read_reg(2, RegLinkDelay, value);
+    expect_equal("chip 2 delay", value[15:0], hop_fixed[1] + up_latency[2] + 1);
+    expect_equal("chip 2 RTT", value[31:16], 2 * hop_fixed[1] + 1 + up_latency[2] + down_latency[1]);
+    read_reg(2, RegLinkStatus, value);
+    expect_equal("chip 2 odd", value[LinkStatusOddLsb], 1);
+    expect_equal("chip 2 state", value[1:0], LINK_LOCKED);
+    expect_equal("chip 2 UP valid", value[LinkStatusUpValidLsb], 1);
+    for (int c = 0; c < Chips; c++) begin
+      expect_equal($sformatf("chip %0d records during lock", c), records[c].size(), 0);
+    end
+
+    // -------------------------------------------------------------------------
+    // Link triggers
+    // -------------------------------------------------------------------------
+
+    $display("link triggers");
+    clear_monitors();
+    edge_time = now[Master] + 3;
+    write_reg(Master, RegLinkTrigger, 32'b0101);
+    idle_cycles(300);
+    expect_fired(3'b111, edge_time + LinkTrigLatencyReset, 4'b0101);
+    read_reg(Master, RegLinkStatus, value);
+    expect_equal("master sequence number", value[LinkStatusSeqLsb+:8], 1);
+    read_reg(2, RegLinkStatus, value);
+    expect_equal("chip 2 expected number", value[LinkStatusSeqLsb+:8], 1);
+
+    // pin edges in two cycles in a row make two triggers
+    clear_monitors();
+    @(negedge clk);
+    edge_time = now[Master] - 1;
+    pin_edge[Master] = 4'b0010;
+    @(negedge clk);
+    pin_edge[Master] = 4'b1000;
+    @(negedge clk);
+    pin_edge[Master] = 4'b0000;
+    idle_cycles(300);
+    expect_fired(3'b111, edge_time + LinkTrigLatencyReset, 4'b0010);
+    expect_fired(3'b111, edge_time + 1 + LinkTrigLatencyReset, 4'b1000);
+    foreach (records[c]) begin
+      expect_equal($sformatf("chip %0d records after triggers", c), records[c].size(), 0);
+    end
+
+    // a follower ignores its pin edges
+    clear_monitors();
+    @(negedge clk);
+    pin_edge[1] = 4'b0001;
+    @(negedge clk);
+    pin_edge[1] = 4'b0000;
+    idle_cycles(300);
+    expect_fired(3'b000, 0, 4'b0001);
+
+    // -------------------------------------------------------------------------
+    // Gap
+    // -------------------------------------------------------------------------
+
+    $display("gap");
+    clear_monitors();
+    hop_corrupt[1] = 1'b1;
+    edge_time = now[Master] + 3;
+    write_reg(Master, RegLinkTrigger, 32'b0001);
+    idle_cycles(30);
+    write_reg(Master, RegLinkTrigger, 32'b0100);
+    idle_cycles(300);
+    expect_fired(3'b011, edge_time + LinkTrigLatencyReset, 4'b0001);
+    expect_record(2, ERR_LINK_CRC, LinkLaneUpRx, -1, 0);
+    expect_record(2, ERR_LINK_GAP, LinkLaneGap, -1, {8'd4, 8'd3});
+    expect_equal("chip 2 gap records", count_records(2, ERR_LINK_GAP), 1);
+    expect_equal("chip 2 marks", marks[2] >= 1, 1);
+    expect_equal("chip 1 records", records[1].size(), 0);
+    read_reg(2, RegLinkCrcErrors, value);
+    expect_equal("chip 2 CRC errors", value, 1);
+    write_reg(2, RegLinkCrcErrors, 0);
+    read_reg(2, RegLinkCrcErrors, value);
+    expect_equal("chip 2 CRC errors cleared", value, 0);
+
+    // -------------------------------------------------------------------------
+    // Late triggers
+    // -------------------------------------------------------------------------
+
+    $display("late trigger");
+    clear_monitors();
+    write_reg(Master, RegLinkTrigLatency, LLinkMin);
+    edge_time = now[Master] + 3;
+    write_reg(Master, RegLinkTrigger, 32'b0010);
+    idle_cycles(100);
+    expect_fired(3'b001, edge_time + LLinkMin, 4'b0010);
+    expect_record(1, ERR_LINK_LATE, LinkLaneDrop, -1, {4'b0, 4'b0010, 8'd5});
+    expect_record(2, ERR_LINK_LATE, LinkLaneDrop, -1, {4'b0, 4'b0010, 8'd5});
+    expect_equal("chip 1 marks", marks[1], 1);
+    read_reg(1, RegLinkDrops, value);
+    expect_equal("chip 1 drops", value, 1);
+    write_reg(Master, RegLinkTrigLatency, LinkTrigLatencyReset);
+
+    // -------------------------------------------------------------------------
+    // Relock with a new receive latency
+    // -------------------------------------------------------------------------
+
+    $display("relock");
+    clear_monitors();
+    @(negedge clk);
+    edge_time = now[2];
+    up_valid_in[2] = 1'b0;
+    idle_cycles(20);
+    @(negedge clk);
+    up_latency[2]  = 9;
+    up_valid_in[2] = 1'b1;
+    wait_locked(2, 5000);
+    expect_record(2, ERR_LINK_RX_LOST, LinkLaneLock, edge_time + LLinkValid, 0);
+    expect_equal("chip 2 marks on loss", marks[2], 1);
+    read_reg(2, RegLinkDelay, value);
+    expect_equal("chip 2 delay after relock", value[15:0], hop_fixed[1] + 9 + 1);
+    check_times_equal("after relock");
+
+    // -------------------------------------------------------------------------
+    // Beacon timeout and stop
+    // -------------------------------------------------------------------------
+
+    $display("beacon timeout");
+    clear_monitors();
+    write_reg(1, RegLinkBeaconTimeout, 600);
+    write_reg(2, RegLinkBeaconTimeout, 700);
+    write_reg(1, RegLinkCtrl, 3);
+    write_reg(Master, RegLinkBeaconInterval, 0);
+    idle_cycles(1600);
+    expect_record(1, ERR_LINK_TIMEOUT, LinkLaneLock, last_beacon_event[1] + 600, 0);
+    expect_record(1, ERR_LINK_STOP, LinkLaneStop, last_beacon_event[1] + 600, 0);
+    expect_equal("chip 1 stops", stops[1], 1);
+    expect_equal("chip 1 stop cycle", stop_time[1], last_beacon_event[1] + 600 + 1);
+    expect_record(2, ERR_LINK_TIMEOUT, LinkLaneLock, last_beacon_event[2] + 700, 0);
+    expect_equal("chip 2 stop records", count_records(2, ERR_LINK_STOP), 0);
+    expect_equal("chip 2 stops", stops[2], 0);
+    expect_equal("chip 1 not LOCKED", state[1] != LINK_LOCKED, 1);
+
+    // an unlocked follower drops a trigger
+    clear_monitors();
+    edge_time = now[Master] + 3;
+    write_reg(Master, RegLinkTrigger, 32'b0001);
+    idle_cycles(300);
+    expect_fired(3'b001, edge_time + LinkTrigLatencyReset, 4'b0001);
+    expect_record(1, ERR_LINK_UNLOCKED, LinkLaneDrop, -1, {4'b0, 4'b0001, 8'd6});
+
+    // -------------------------------------------------------------------------
+    // Restart
+    // -------------------------------------------------------------------------
+
+    $display("restart");
+    write_reg(Master, RegLinkBeaconInterval, 256);
+    wait_locked(1, 5000);
+    wait_locked(2, 5000);
+    check_times_equal("after timeout");
+    clear_monitors();
+    read_reg(1, RegLinkDelay, value);
+    write_reg(1, RegLinkCmd, 1);
+    idle_cycles(2);
+    @(negedge clk);
+    expect_equal("chip 1 state after restart", state[1], LINK_MEASURING);
+    read_reg(1, RegLinkDelay, value);
+    expect_equal("chip 1 delay kept", value[15:0], hop_fixed[0] + up_latency[1]);
+    expect_equal("chip 1 marks on restart", marks[1], 1);
+    expect_equal("chip 1 records on restart", records[1].size(), 0);
+    expect_equal("chip 1 stops on restart", stops[1], 0);
+    write_reg(Master, RegLinkCmd, 1);
+    expect_equal("master state after restart", state[Master], LINK_LOCKED);
+    wait_locked(1, 5000);
+    check_times_equal("after restart");
+
+    // -------------------------------------------------------------------------
+    // End
+    // -------------------------------------------------------------------------
+
+    idle_cycles(10);
+    if (errors == 0) begin
+      $display("PASS kq_link_tb");
+      $finish;
+    end else begin
+      $fatal(1, "FAIL kq_link_tb: %0d errors", errors);
+    end
+  end
+
+  initial begin
+    #10000000;
+    $fatal(1, "FAIL kq_link_tb: time-out");
+  end
+
+endmodule
