@@ -24,6 +24,8 @@ dv/sva/kq_capture_chk.sv
 dv/sva/kq_cap_admit_chk.sv
 dv/sva/kq_cap_rule_chk.sv
 dv/sva/kq_axi_master_chk.sv
+dv/sva/kq_link_events_chk.sv
+dv/sva/kq_link_chk.sv
 dv/sva/kq_cover_top.sv
 dv/sva/kq_cover_cond.sv
 dv/sva/kq_cover_readout.sv

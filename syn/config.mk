@@ -41,9 +41,10 @@ else ifeq ($(KQ_TOP),kq_top)
     export SYNTH_KEEP_MODULES = $(foreach c,0 1 2 3 4 5 6 7,kq_channel$$kq_top.g_channel[$(c)].u_channel) \
                                 $(KQ_TOP_KEEP)
   endif
-else ifneq ($(filter kq_iir_syn kq_stats_syn,$(KQ_TOP)),)
+else ifneq ($(filter kq_iir_syn kq_stats_syn kq_link_syn,$(KQ_TOP)),)
   # Reduced builds of units over the size of a layout unit, each in a wrapper
-  # with flat ports (see the layout units below).
+  # with flat ports (see the layout units below). The link unit is built in
+  # full, because only its wrapper turns the interfaces into flat ports.
   export DESIGN_NAME        = $(KQ_TOP)
   KQ_EXTRA_FILES            = $(KQ_SYN_DIR)/$(KQ_TOP).sv
   KQ_UNIT                   = 1
@@ -146,7 +147,7 @@ export PRE_GLOBAL_ROUTE_TCL = $(KQ_SYN_DIR)/pnr_repair.tcl
 # cut from the netlists of make synth, under the name of their module.
 KQ_PNR_RTL_UNITS     = kq_sincos kq_qmc kq_fir_leaf kq_iir_syn kq_skew \
                        kq_ro_nco kq_ddc kq_integrator kq_discriminator kq_charge_sense \
-                       kq_stats_syn
+                       kq_stats_syn kq_link_syn
 KQ_PNR_CHANNEL_UNITS = kq_prog_fetch kq_decode kq_issue kq_nco kq_env_mem kq_ch_regs
 KQ_PNR_TOP_UNITS     = kq_host_regs kq_reg_xbar kq_mem_port kq_errlog kq_timebase \
                        kq_trigger kq_barrier kq_env_host kq_meas kq_capture

@@ -22,10 +22,10 @@ module kq_link
 
     input time_t now,
 
-    kq_reg_if.slave       regs,
-    kq_align_if.link      align,
-    kq_link_trig_if.link  trig,
-    kq_err_if.source      err  [NumLinkLanes]
+    kq_reg_if.slave      regs,
+    kq_align_if.link     align,
+    kq_link_trig_if.link trig,
+    kq_err_if.source     err  [NumLinkLanes]
 );
 
   typedef logic [LinkWordWidth-1:0] word_t;
@@ -40,35 +40,35 @@ module kq_link
   // Ports
   // ===========================================================================
 
-  logic                         up_rx_valid;
-  latency_t                     up_rx_latency;
-  logic                         up_rx_frame;
-  logic                         up_rx_crc_error;
-  frame_type_e                  up_rx_type;
-  time_t                        up_rx_field;
-  word_t                        up_rx_payload;
-  time_t                        up_rx_arrival;
-  logic     [LinkHoldWidth-1:0] up_rx_echo_count;
-  logic                         up_trig_full;
-  logic                         echo_push;
-  logic     [ LinkSeqWidth-1:0] echo_seq;
+  logic                            up_rx_valid;
+  latency_t                        up_rx_latency;
+  logic                            up_rx_frame;
+  logic                            up_rx_crc_error;
+  frame_type_e                     up_rx_type;
+  time_t                           up_rx_field;
+  word_t                           up_rx_payload;
+  time_t                           up_rx_arrival;
+  logic        [LinkHoldWidth-1:0] up_rx_echo_count;
+  logic                            up_trig_full;
+  logic                            echo_push;
+  logic        [ LinkSeqWidth-1:0] echo_seq;
 
-  logic                         down_rx_valid;
-  latency_t                     down_rx_latency;
-  logic                         down_rx_frame;
-  logic                         down_rx_crc_error;
-  frame_type_e                  down_rx_type;
-  time_t                        down_rx_field;
-  word_t                        down_rx_payload;
-  time_t                        down_rx_arrival;
-  logic     [LinkHoldWidth-1:0] down_rx_echo_count;
-  logic                         down_trig_full;
-  logic                         down_trig_push;
-  time_t                        down_trig_field;
-  word_t                        down_trig_payload;
-  logic                         down_beacon_push;
-  logic                         down_seq_load;
-  logic     [ LinkSeqWidth-1:0] down_seq_value;
+  logic                            down_rx_valid;
+  latency_t                        down_rx_latency;
+  logic                            down_rx_frame;
+  logic                            down_rx_crc_error;
+  frame_type_e                     down_rx_type;
+  time_t                           down_rx_field;
+  word_t                           down_rx_payload;
+  time_t                           down_rx_arrival;
+  logic        [LinkHoldWidth-1:0] down_rx_echo_count;
+  logic                            down_trig_full;
+  logic                            down_trig_push;
+  time_t                           down_trig_field;
+  word_t                           down_trig_payload;
+  logic                            down_beacon_push;
+  logic                            down_seq_load;
+  logic        [ LinkSeqWidth-1:0] down_seq_value;
 
   kq_link_port u_up_port (
       .clk          (clk),
@@ -158,10 +158,10 @@ module kq_link
     load_offset <= time_t'(delay) + time_t'(unsigned'(LLinkLoad + 1));
   end
 
-  time_t                       beacon_offset;
-  time_t                       trigger_lead;
-  logic signed [ NetWidth-1:0] reply_net;
-  latency_t                    reply_r_down;
+  time_t                      beacon_offset;
+  time_t                      trigger_lead;
+  logic signed [NetWidth-1:0] reply_net;
+  latency_t                   reply_r_down;
 
   // The lead is taken against the time base of cycle a + 7, so a TRIGGER that
   // arrived before an alignment load is judged on the loaded time base.
@@ -171,26 +171,26 @@ module kq_link
   assign reply_net = NetWidth'(up_rx_echo_count) - NetWidth'(up_rx_payload) -
       NetWidth'(latency_line[LatencyDelay-1]) - NetWidth'(reply_r_down);
 
-  logic                            up_valid;
-  logic                            down_valid;
-  logic                            up_crc_error;
-  logic                            up_frame;
-  logic        [              3:0] up_type;
-  time_t                           up_field;
-  word_t                           up_payload;
-  logic                            up_on_time;
-  word_t                           up_offset;
-  time_t                           up_load_time;
-  logic                            up_late;
-  logic                            up_count_saturated;
-  logic                            up_hold_saturated;
-  delay_t                          up_rtt;
-  logic signed [     NetWidth-1:0] up_net;
-  latency_t                        up_r_up;
-  latency_t                        up_r_down;
-  logic                            down_crc_error;
-  logic                            down_frame;
-  logic        [              3:0] down_type;
+  logic                       up_valid;
+  logic                       down_valid;
+  logic                       up_crc_error;
+  logic                       up_frame;
+  logic        [         3:0] up_type;
+  time_t                      up_field;
+  word_t                      up_payload;
+  logic                       up_on_time;
+  word_t                      up_offset;
+  time_t                      up_load_time;
+  logic                       up_late;
+  logic                       up_count_saturated;
+  logic                       up_hold_saturated;
+  delay_t                     up_rtt;
+  logic signed [NetWidth-1:0] up_net;
+  latency_t                   up_r_up;
+  latency_t                   up_r_down;
+  logic                       down_crc_error;
+  logic                       down_frame;
+  logic        [         3:0] down_type;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -231,24 +231,24 @@ module kq_link
   // Registers
   // ===========================================================================
 
-  logic                                 follower;
-  logic                                 stop_enable;
-  logic signed [         LinkTrimWidth-1:0] trim;
+  logic                                        follower;
+  logic                                        stop_enable;
+  logic signed [            LinkTrimWidth-1:0] trim;
   logic        [LinkTrigLatencyValueWidth-1:0] trig_latency;
   logic        [   LinkIntervalValueWidth-1:0] beacon_interval;
   logic        [   LinkIntervalValueWidth-1:0] beacon_timeout;
   logic        [   LinkIntervalValueWidth-1:0] echo_interval;
   logic        [  LinkEchoCountValueWidth-1:0] echo_count;
-  logic                                 restart;
-  logic                                 trigger_command;
+  logic                                        restart;
+  logic                                        trigger_command;
   logic        [              NumTriggers-1:0] trigger_lines;
-  logic                                 beacon_interval_written;
-  logic                                 echo_interval_written;
-  link_state_e                          state;
+  logic                                        beacon_interval_written;
+  logic                                        echo_interval_written;
+  link_state_e                                 state;
   logic        [    LinkStatusEventsWidth-1:0] events_count;
   logic        [             LinkSeqWidth-1:0] sequence_number;
-  logic                                 crc_error_up;
-  logic                                 crc_error_down;
+  logic                                        crc_error_up;
+  logic                                        crc_error_down;
   logic        [                          1:0] drops;
 
   kq_link_regs u_regs (
@@ -332,11 +332,11 @@ module kq_link
   // Event queue
   // ===========================================================================
 
-  logic                   events_full;
-  logic                   events_empty;
-  logic                   insert;
-  time_t                  insert_target;
-  logic [NumTriggers-1:0] insert_lines;
+  logic                    events_full;
+  logic                    events_empty;
+  logic                    insert;
+  time_t                   insert_target;
+  logic  [NumTriggers-1:0] insert_lines;
 
   kq_link_events u_events (
       .clk          (clk),

@@ -16,22 +16,22 @@ module kq_link_echo
     output logic [          LinkSeqWidth-1:0] push_seq,
 
     // reply in its event cycle
-    input logic                          reply,
-    input logic [      LinkSeqWidth-1:0] reply_seq,
-    input logic                          reply_count_saturated,
-    input logic                          reply_hold_saturated,
-    input logic [    LinkDelayWidth-1:0] reply_rtt,
-    input logic signed [LinkDelayWidth+1:0] reply_net,
-    input logic [LinkRxLatencyWidth-1:0] reply_r_up,
-    input logic [LinkRxLatencyWidth-1:0] reply_r_down,
+    input logic                                 reply,
+    input logic        [      LinkSeqWidth-1:0] reply_seq,
+    input logic                                 reply_count_saturated,
+    input logic                                 reply_hold_saturated,
+    input logic        [    LinkDelayWidth-1:0] reply_rtt,
+    input logic signed [    LinkDelayWidth+1:0] reply_net,
+    input logic        [LinkRxLatencyWidth-1:0] reply_r_up,
+    input logic        [LinkRxLatencyWidth-1:0] reply_r_down,
 
     // state of the follower
-    input  logic                               measuring,
-    input  logic                               clear_count,
-    input  logic [LinkEchoCountValueWidth-1:0] count_target,
-    input  logic signed [      LinkTrimWidth-1:0] trim,
-    output logic                               take,
-    output logic                               differ,
+    input  logic                                      measuring,
+    input  logic                                      clear_count,
+    input  logic        [LinkEchoCountValueWidth-1:0] count_target,
+    input  logic signed [          LinkTrimWidth-1:0] trim,
+    output logic                                      take,
+    output logic                                      differ,
 
     // delay taken
     output logic [    LinkDelayWidth-1:0] delay,

@@ -26,8 +26,8 @@ module kq_link_events
   typedef logic [NumTriggers-1:0] lines_t;
 
   logic   [Depth-1:0] entry_valid;
-  stamp_t             entry_due    [Depth];
-  lines_t             entry_lines  [Depth];
+  stamp_t             entry_due   [Depth];
+  lines_t             entry_lines [Depth];
 
   // ===========================================================================
   // Match one cycle ahead

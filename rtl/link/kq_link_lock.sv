@@ -22,16 +22,16 @@ module kq_link_lock
     input logic                                 echo_interval_written,
 
     // UP receive, event cycle a + L_LINK_CHECK
-    input logic                     up_valid,
-    input logic                     up_crc_error,
-    input logic                     up_frame,
-    input logic [              3:0] up_type,
-    input time_t                    up_field,
-    input logic [LinkWordWidth-1:0] up_payload,
-    input logic                     up_on_time,
-    input logic [LinkWordWidth-1:0] up_offset,
-    input time_t                    up_load_time,
-    input logic                     up_late,
+    input logic                      up_valid,
+    input logic                      up_crc_error,
+    input logic                      up_frame,
+    input logic  [              3:0] up_type,
+    input time_t                     up_field,
+    input logic  [LinkWordWidth-1:0] up_payload,
+    input logic                      up_on_time,
+    input logic  [LinkWordWidth-1:0] up_offset,
+    input time_t                     up_load_time,
+    input logic                      up_late,
 
     // DOWN receive, event cycle a + L_LINK_CHECK
     input logic       down_crc_error,
@@ -51,26 +51,26 @@ module kq_link_lock
     output logic                      echo_clear,
 
     // event queue
-    input  logic                   events_full,
-    input  logic                   events_empty,
-    output logic                   insert,
-    output time_t                  insert_target,
-    output logic [NumTriggers-1:0] insert_lines,
+    input  logic                    events_full,
+    input  logic                    events_empty,
+    output logic                    insert,
+    output time_t                   insert_target,
+    output logic  [NumTriggers-1:0] insert_lines,
 
     // DOWN transmit
-    input  logic                     down_trig_full,
-    input  logic [LinkWordWidth-1:0] down_tx_word,
-    output logic                     down_trig_push,
-    output time_t                    down_trig_field,
-    output logic [LinkWordWidth-1:0] down_trig_payload,
-    output logic                     down_beacon_push,
-    output logic                     down_seq_load,
-    output logic [ LinkSeqWidth-1:0] down_seq_value,
+    input  logic                      down_trig_full,
+    input  logic  [LinkWordWidth-1:0] down_tx_word,
+    output logic                      down_trig_push,
+    output time_t                     down_trig_field,
+    output logic  [LinkWordWidth-1:0] down_trig_payload,
+    output logic                      down_beacon_push,
+    output logic                      down_seq_load,
+    output logic  [ LinkSeqWidth-1:0] down_seq_value,
 
     // time base and triggers
-    kq_align_if.link align,
-    input  logic [NumTriggers-1:0] pin_edge,
-    output logic                   mark_broken,
+           kq_align_if.link                   align,
+    input  logic            [NumTriggers-1:0] pin_edge,
+    output logic                              mark_broken,
 
     // status and counts
     output link_state_e                    state,
@@ -193,9 +193,9 @@ module kq_link_lock
     end
   end
 
-  assign lock_enter = follower && state == LINK_ALIGNING && state_next == LINK_LOCKED;
+  assign lock_enter   = follower && state == LINK_ALIGNING && state_next == LINK_LOCKED;
   assign leave_locked = state == LINK_LOCKED && state_next != LINK_LOCKED;
-  assign locked_now = follower && (state == LINK_LOCKED || lock_enter);
+  assign locked_now   = follower && (state == LINK_LOCKED || lock_enter);
 
   // A master reads LOCKED, which is also the reset value.
   always_ff @(posedge clk) begin
@@ -383,7 +383,7 @@ module kq_link_lock
   end
 
   assign master_accept = edge_valid && !follower && down_room && !events_full;
-  assign master_drop = edge_valid && !follower && !(down_room && !events_full);
+  assign master_drop   = edge_valid && !follower && !(down_room && !events_full);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -403,10 +403,10 @@ module kq_link_lock
 
   // A forwarded frame is pushed in a + 10 and a master frame in E + 3, two
   // cycles before their ready cycles.
-  logic                     forward_stage;
-  time_t                    forward_field;
-  logic [LinkWordWidth-1:0] forward_payload;
-  logic [LinkWordWidth-1:0] master_payload;
+  logic                      forward_stage;
+  time_t                     forward_field;
+  logic  [LinkWordWidth-1:0] forward_payload;
+  logic  [LinkWordWidth-1:0] master_payload;
 
   always_comb begin
     master_payload = '0;
@@ -485,8 +485,8 @@ module kq_link_lock
     end
   end
 
-  assign down_seq_load  = (follower && follow_expected) || (!follower && follower_last);
-  assign down_seq_value = follower ? expected : master_seq;
+  assign down_seq_load   = (follower && follow_expected) || (!follower && follower_last);
+  assign down_seq_value  = follower ? expected : master_seq;
 
   assign sequence_number = follower ? expected : master_seq;
 
@@ -518,8 +518,8 @@ module kq_link_lock
   // ===========================================================================
 
   logic      [  NumLinkLanes-1:0] event_valid;
-  err_code_e                      event_code  [NumLinkLanes];
-  logic      [ErrDetailWidth-1:0] event_detail[NumLinkLanes];
+  err_code_e                      event_code     [NumLinkLanes];
+  logic      [ErrDetailWidth-1:0] event_detail   [NumLinkLanes];
   logic      [ErrDetailWidth-1:0] trigger_detail;
 
   always_comb begin
@@ -580,9 +580,9 @@ module kq_link_lock
 
     // transmit
     if (forward_full) begin
-      event_valid[LinkLaneTx]                     = 1'b1;
-      event_code[LinkLaneTx]                      = ERR_LINK_TX_FULL;
-      event_detail[LinkLaneTx]                    = trigger_detail;
+      event_valid[LinkLaneTx]                    = 1'b1;
+      event_code[LinkLaneTx]                     = ERR_LINK_TX_FULL;
+      event_detail[LinkLaneTx]                   = trigger_detail;
       event_detail[LinkLaneTx][ErrDetailWidth-1] = 1'b1;
     end else if (master_drop) begin
       event_valid[LinkLaneTx] = 1'b1;

@@ -11,9 +11,9 @@ module kq_link_regs
     kq_reg_if.slave regs,
 
     // settings, from cycle C + L_REG
-    output logic                                     follower,
-    output logic                                     stop_enable,
-    output logic signed [         LinkTrimWidth-1:0] trim,
+    output logic                                        follower,
+    output logic                                        stop_enable,
+    output logic signed [            LinkTrimWidth-1:0] trim,
     output logic        [LinkTrigLatencyValueWidth-1:0] trig_latency,
     output logic        [   LinkIntervalValueWidth-1:0] beacon_interval,
     output logic        [   LinkIntervalValueWidth-1:0] beacon_timeout,
@@ -34,10 +34,10 @@ module kq_link_regs
     input logic                                    down_valid,
     input logic        [LinkStatusEventsWidth-1:0] events,
     input logic        [         LinkSeqWidth-1:0] sequence_number,
-    input logic        [      LinkDelayWidth-1:0] delay,
-    input logic        [      LinkDelayWidth-1:0] delay_rtt,
-    input logic        [  LinkRxLatencyWidth-1:0] delay_r_up,
-    input logic        [  LinkRxLatencyWidth-1:0] delay_r_down,
+    input logic        [       LinkDelayWidth-1:0] delay,
+    input logic        [       LinkDelayWidth-1:0] delay_rtt,
+    input logic        [   LinkRxLatencyWidth-1:0] delay_r_up,
+    input logic        [   LinkRxLatencyWidth-1:0] delay_r_down,
     input logic                                    crc_error_up,
     input logic                                    crc_error_down,
     input logic        [                      1:0] drops
@@ -67,18 +67,18 @@ module kq_link_regs
   // Request decode, cycle C + 1
   // ===========================================================================
 
-  logic        [             5:0] word;
-  logic                           read_request;
-  logic                           write_request;
-  logic                           decoded;
-  logic                           refused;
-  logic        [RegDataWidth-1:0] read_value;
-  interval_t                      write_interval;
-  logic        [RegDataWidth-1:0] drop_count;
-  logic        [CrcCountWidth-1:0] crc_count_up;
-  logic        [CrcCountWidth-1:0] crc_count_down;
+  logic      [              5:0] word;
+  logic                          read_request;
+  logic                          write_request;
+  logic                          decoded;
+  logic                          refused;
+  logic      [ RegDataWidth-1:0] read_value;
+  interval_t                     write_interval;
+  logic      [ RegDataWidth-1:0] drop_count;
+  logic      [CrcCountWidth-1:0] crc_count_up;
+  logic      [CrcCountWidth-1:0] crc_count_down;
 
-  logic unused_bus;
+  logic                          unused_bus;
   assign unused_bus     = ^{regs.addr, regs.wstrb};
 
   assign word           = regs.addr[7:2];
@@ -211,10 +211,10 @@ module kq_link_regs
     end else begin
       restart <= (apply_cmd && apply_data[LinkCmdRestartLsb]) ||
           (apply_ctrl && new_follower != follower);
-      trigger                 <= apply && apply_word == WordTrigger;
-      trigger_lines           <= apply_data[LinkTriggerLinesLsb+:LinkTriggerLinesWidth];
+      trigger <= apply && apply_word == WordTrigger;
+      trigger_lines <= apply_data[LinkTriggerLinesLsb+:LinkTriggerLinesWidth];
       beacon_interval_written <= apply && apply_word == WordBeaconInterval;
-      echo_interval_written   <= apply && apply_word == WordEchoInterval;
+      echo_interval_written <= apply && apply_word == WordEchoInterval;
 
       if (apply_ctrl) begin
         follower    <= new_follower;

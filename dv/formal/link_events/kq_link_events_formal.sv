@@ -20,11 +20,11 @@ module kq_link_events_formal (
 
   typedef logic [TimeBits-1:0] stamp_t;
 
-  logic                  full;
-  logic                  empty;
-  logic [CountWidth-1:0] count;
-  logic [     Lines-1:0] fire;
-  stamp_t                now;
+  logic                    full;
+  logic                    empty;
+  logic   [CountWidth-1:0] count;
+  logic   [     Lines-1:0] fire;
+  stamp_t                  now;
 
   kq_link_events #(
       .TimeBits(TimeBits),
@@ -66,8 +66,8 @@ module kq_link_events_formal (
   // a new entry in that cycle. Slots are filled lowest free first, which is free to differ from
   // the design because firing must not depend on the slot.
   logic   [Depth-1:0] ref_valid;
-  stamp_t             ref_target    [Depth];
-  logic   [Lines-1:0] ref_lines     [Depth];
+  stamp_t             ref_target[Depth];
+  logic   [Lines-1:0] ref_lines [Depth];
   logic   [Lines-1:0] ref_fire;
   logic   [Depth-1:0] ref_take;
   logic               accept;
@@ -128,12 +128,12 @@ module kq_link_events_formal (
 
   // One accepted entry picked by the solver must fire all its lines in the
   // cycle of its target and leave the queue then.
-  logic             watched_in;
-  logic             watched_done;
-  stamp_t           watched_target;
-  logic [Lines-1:0] watched_lines;
-  logic [      1:0] watched_slot;
-  logic [      1:0] take_slot;
+  logic               watched_in;
+  logic               watched_done;
+  stamp_t             watched_target;
+  logic   [Lines-1:0] watched_lines;
+  logic   [      1:0] watched_slot;
+  logic   [      1:0] take_slot;
 
   always_comb begin
     take_slot = '0;

@@ -10,3 +10,5 @@ rtl/link/kq_link_echo.sv
 rtl/link/kq_link_lock.sv
 rtl/link/kq_link.sv
 dv/unit/link/kq_link_port_model.sv
+dv/sva/kq_link_events_chk.sv
+dv/sva/kq_link_chk.sv

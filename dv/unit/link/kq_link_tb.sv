@@ -20,8 +20,8 @@ module kq_link_tb;
     forever #5 clk = ~clk;
   end
 
-  int errors;
-  int cycle;
+  int                               errors;
+  int                               cycle;
 
   // ===========================================================================
   // Chain settings
@@ -30,40 +30,40 @@ module kq_link_tb;
   // Hop h joins chip h (DOWN) to chip h + 1 (UP). The DOWN direction has the
   // fixed part, an asymmetry and the UP latency of the receiver; the UP
   // direction has the fixed part and the DOWN latency of chip h.
-  int    hop_fixed     [Hops];
-  int    hop_asymmetry [Hops] = '{0, 1};
-  logic  hop_corrupt   [Hops];
-  logic  up_valid_in   [Chips];
-  logic  down_valid_in [Chips];
-  int    up_latency    [Chips] = '{0, 5, 4};
-  int    down_latency  [Chips] = '{3, 6, 0};
-  logic  refuse_load   [Chips];
+  int                               hop_fixed    [ Hops];
+  int                               hop_asymmetry[ Hops] = '{0, 1};
+  logic                             hop_corrupt  [ Hops];
+  logic                             up_valid_in  [Chips];
+  logic                             down_valid_in[Chips];
+  int                               up_latency   [Chips] = '{0, 5, 4};
+  int                               down_latency [Chips] = '{3, 6, 0};
+  logic                             refuse_load  [Chips];
 
   // ===========================================================================
   // Chips
   // ===========================================================================
 
-  word_t                   up_tx      [Chips];
-  word_t                   down_tx    [Chips];
-  word_t                   up_rx      [Chips];
-  word_t                   down_rx    [Chips];
-  time_t                   now        [Chips];
-  logic                    reg_valid  [Chips];
-  logic                    reg_write  [Chips];
-  logic [RegAddrWidth-1:0] reg_addr   [Chips];
-  logic [RegDataWidth-1:0] reg_wdata  [Chips];
-  logic                    reg_ack    [Chips];
-  logic                    reg_error  [Chips];
-  err_code_e               reg_code   [Chips];
-  logic [RegDataWidth-1:0] reg_rdata  [Chips];
-  logic [NumTriggers-1:0]  pin_edge   [Chips];
-  logic [NumTriggers-1:0]  fire       [Chips];
-  logic                    mark_broken[Chips];
-  logic                    load_stop  [Chips];
-  link_state_e             state      [Chips];
-  logic [NumLinkLanes-1:0] lane_valid [Chips];
-  err_code_e               lane_code  [Chips][NumLinkLanes];
-  logic [ErrDetailWidth-1:0] lane_detail[Chips][NumLinkLanes];
+  word_t                            up_tx        [Chips];
+  word_t                            down_tx      [Chips];
+  word_t                            up_rx        [Chips];
+  word_t                            down_rx      [Chips];
+  time_t                            now          [Chips];
+  logic                             reg_valid    [Chips];
+  logic                             reg_write    [Chips];
+  logic        [  RegAddrWidth-1:0] reg_addr     [Chips];
+  logic        [  RegDataWidth-1:0] reg_wdata    [Chips];
+  logic                             reg_ack      [Chips];
+  logic                             reg_error    [Chips];
+  err_code_e                        reg_code     [Chips];
+  logic        [  RegDataWidth-1:0] reg_rdata    [Chips];
+  logic        [   NumTriggers-1:0] pin_edge     [Chips];
+  logic        [   NumTriggers-1:0] fire         [Chips];
+  logic                             mark_broken  [Chips];
+  logic                             load_stop    [Chips];
+  link_state_e                      state        [Chips];
+  logic        [  NumLinkLanes-1:0] lane_valid   [Chips];
+  err_code_e                        lane_code    [Chips]              [NumLinkLanes];
+  logic        [ErrDetailWidth-1:0] lane_detail  [Chips]              [NumLinkLanes];
 
   for (genvar c = 0; c < Chips; c++) begin : g_chip
     kq_reg_if regs ();
@@ -89,15 +89,15 @@ module kq_link_tb;
         .err                   (err)
     );
 
-    assign regs.valid   = reg_valid[c];
-    assign regs.write   = reg_write[c];
-    assign regs.addr    = reg_addr[c];
-    assign regs.wdata   = reg_wdata[c];
-    assign regs.wstrb   = '1;
-    assign reg_ack[c]   = regs.ack;
-    assign reg_error[c] = regs.error;
-    assign reg_code[c]  = regs.error_code;
-    assign reg_rdata[c] = regs.rdata;
+    assign regs.valid     = reg_valid[c];
+    assign regs.write     = reg_write[c];
+    assign regs.addr      = reg_addr[c];
+    assign regs.wdata     = reg_wdata[c];
+    assign regs.wstrb     = '1;
+    assign reg_ack[c]     = regs.ack;
+    assign reg_error[c]   = regs.error;
+    assign reg_code[c]    = regs.error_code;
+    assign reg_rdata[c]   = regs.rdata;
 
     assign trig.pin_edge  = pin_edge[c];
     assign fire[c]        = trig.fire;
@@ -165,8 +165,8 @@ module kq_link_tb;
   end
 
   always_comb begin
-    up_rx[Master]        = '0;
-    down_rx[Chips-1]     = '0;
+    up_rx[Master]    = '0;
+    down_rx[Chips-1] = '0;
     for (int h = 0; h < Hops; h++) begin
       up_rx[h+1] = down_history[h][(cycle-down_delay(h)+HistoryDepth)%HistoryDepth];
       down_rx[h] = up_history[h][(cycle-up_delay(h)+HistoryDepth)%HistoryDepth];
@@ -190,11 +190,11 @@ module kq_link_tb;
     logic [NumTriggers-1:0] lines;
   } firing_t;
 
-  record_t records[Chips][$];
-  firing_t firings[Chips][$];
-  int      marks[Chips];
-  int      stops[Chips];
-  time_t   stop_time[Chips];
+  record_t records          [Chips] [$];
+  firing_t firings          [Chips] [$];
+  int      marks            [Chips];
+  int      stops            [Chips];
+  time_t   stop_time        [Chips];
   time_t   last_beacon_event[Chips];
 
   always_ff @(posedge clk) begin
@@ -244,8 +244,8 @@ module kq_link_tb;
   endtask
 
   // The request is on the bus in cycle C + 1 and the response in C + 2.
-  task automatic access(int c, logic write, logic [7:0] offset, logic [31:0] data,
-                        output logic [31:0] rdata, output logic error);
+  task automatic access (int c, logic write, logic [7:0] offset, logic [31:0] data,
+                         output logic [31:0] rdata, output logic error);
     @(negedge clk);
     reg_valid[c] = 1'b1;
     reg_write[c] = write;
@@ -264,7 +264,7 @@ module kq_link_tb;
   task automatic write_reg(int c, logic [7:0] offset, logic [31:0] data);
     logic [31:0] rdata;
     logic        error;
-    access(c, 1'b1, offset, data, rdata, error);
+    access (c, 1'b1, offset, data, rdata, error);
     if (error || rdata != '0) begin
       $display("ERROR: chip %0d: write 0x%0x to 0x%02x refused", c, data, offset);
       errors++;
@@ -273,7 +273,7 @@ module kq_link_tb;
 
   task automatic read_reg(int c, logic [7:0] offset, output logic [31:0] value);
     logic error;
-    access(c, 1'b0, offset, '0, value, error);
+    access (c, 1'b0, offset, '0, value, error);
     if (error) begin
       $display("ERROR: chip %0d: read of 0x%02x refused", c, offset);
       errors++;
@@ -347,8 +347,8 @@ module kq_link_tb;
         expect_equal($sformatf("chip %0d %s time", c, code.name()), records[c][index].at, at);
       end
       if (detail >= 0) begin
-        expect_equal($sformatf("chip %0d %s detail", c, code.name()),
-                     records[c][index].detail, detail);
+        expect_equal($sformatf("chip %0d %s detail", c, code.name()), records[c][index].detail,
+                     detail);
       end
     end
   endtask
@@ -389,8 +389,7 @@ module kq_link_tb;
           count++;
           if (chips_mask[c]) begin
             expect_equal($sformatf("chip %0d fire time", c), firings[c][k].at, target);
-            expect_equal($sformatf("chip %0d fire cycle", c), firings[c][k].at_cycle,
-                         master_cycle);
+            expect_equal($sformatf("chip %0d fire cycle", c), firings[c][k].at_cycle, master_cycle);
             expect_equal($sformatf("chip %0d fire lines", c), firings[c][k].lines, lines);
           end
         end
@@ -404,11 +403,11 @@ module kq_link_tb;
   // Sequence
   // ===========================================================================
 
-  logic [31:0] value;
-  logic        refused;
-  time_t       edge_time;
-  int          lock_order[$];
-  link_state_e last_state[Chips];
+  logic        [31:0] value;
+  logic               refused;
+  time_t              edge_time;
+  int                 lock_order[    $];
+  link_state_e        last_state[Chips];
 
   // state changes of every chip, in order
   always_ff @(posedge clk) begin
@@ -460,14 +459,14 @@ module kq_link_tb;
     expect_equal("STATUS after reset", value, 32'h1b);
     read_reg(1, RegLinkTrigLatency, value);
     expect_equal("TRIG_LATENCY after reset", value, LinkTrigLatencyReset);
-    access(Master, 1'b1, RegLinkTrigLatency, LLinkMin - 1, value, refused);
+    access (Master, 1'b1, RegLinkTrigLatency, LLinkMin - 1, value, refused);
     expect_equal("TRIG_LATENCY below L_LINK_MIN refused", refused, 1);
     expect_equal("refusal code", reg_code[Master] == ERR_REG_VALUE, 1);
-    access(Master, 1'b1, RegLinkBeaconInterval, LinkIntervalMin - 1, value, refused);
+    access (Master, 1'b1, RegLinkBeaconInterval, LinkIntervalMin - 1, value, refused);
     expect_equal("BEACON_INTERVAL 255 refused", refused, 1);
-    access(Master, 1'b1, RegLinkEchoInterval, 100, value, refused);
+    access (Master, 1'b1, RegLinkEchoInterval, 100, value, refused);
     expect_equal("ECHO_INTERVAL 100 refused", refused, 1);
-    access(Master, 1'b1, RegLinkBeaconTimeout, 0, value, refused);
+    access (Master, 1'b1, RegLinkBeaconTimeout, 0, value, refused);
     expect_equal("BEACON_TIMEOUT 0 refused", refused, 1);
     read_reg(Master, RegLinkTrigLatency, value);
     expect_equal("TRIG_LATENCY kept", value, LinkTrigLatencyReset);
@@ -503,7 +502,8 @@ module kq_link_tb;
     expect_equal("chip 1 odd", value[LinkStatusOddLsb], 0);
     read_reg(2, RegLinkDelay, value);
     expect_equal("chip 2 delay", value[15:0], hop_fixed[1] + up_latency[2] + 1);
-    expect_equal("chip 2 RTT", value[31:16], 2 * hop_fixed[1] + 1 + up_latency[2] + down_latency[1]);
+    expect_equal("chip 2 RTT", value[31:16],
+                 2 * hop_fixed[1] + 1 + up_latency[2] + down_latency[1]);
     read_reg(2, RegLinkStatus, value);
     expect_equal("chip 2 odd", value[LinkStatusOddLsb], 1);
     expect_equal("chip 2 state", value[1:0], LINK_LOCKED);
