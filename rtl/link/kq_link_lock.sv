@@ -485,8 +485,11 @@ module kq_link_lock
     end
   end
 
-  assign down_seq_load   = (follower && follow_expected) || (!follower && follower_last);
-  assign down_seq_value  = follower ? expected : master_seq;
+  // The number of the aligning BEACON is loaded in the cycle of the lock, so
+  // the first BEACON sent after it already carries that number.
+  assign down_seq_load = (follower && (follow_expected || lock_enter)) ||
+      (!follower && follower_last);
+  assign down_seq_value = follower ? expected_now : master_seq;
 
   assign sequence_number = follower ? expected : master_seq;
 

@@ -480,11 +480,20 @@ module kq_link_tb;
     for (int c = 0; c < Chips; c++) begin
       write_reg(c, RegLinkBeaconInterval, 256);
     end
+    refuse_load[1] = 1'b1;
     for (int c = 1; c < Chips; c++) begin
       write_reg(c, RegLinkEchoInterval, 256);
       write_reg(c, RegLinkEchoCount, 2);
       write_reg(c, RegLinkCtrl, 1);
     end
+
+    // a refused load leaves the follower in ALIGNING for the next BEACON
+    while (state[1] != LINK_ALIGNING) begin
+      @(posedge clk);
+    end
+    idle_cycles(600);
+    expect_equal("chip 1 in ALIGNING while its loads are refused", state[1], LINK_ALIGNING);
+    refuse_load[1] = 1'b0;
     wait_locked(1, 5000);
     wait_locked(2, 5000);
     expect_equal("first chip to lock", lock_order.size() > 0 ? lock_order[0] : -1, 1);
@@ -666,6 +675,24 @@ module kq_link_tb;
     expect_equal("master state after restart", state[Master], LINK_LOCKED);
     wait_locked(1, 5000);
     check_times_equal("after restart");
+
+    // -------------------------------------------------------------------------
+    // BEACON off its cycle
+    // -------------------------------------------------------------------------
+
+    // Echo requests are spaced out, so the next BEACON finds the longer hop
+    // before an echo result does.
+    $display("beacon off its cycle");
+    write_reg(1, RegLinkEchoInterval, 65535);
+    idle_cycles(200);
+    expect_equal("chip 2 gaps after the restart of chip 1", count_records(2, ERR_LINK_GAP), 0);
+    clear_monitors();
+    hop_asymmetry[0] = 2;
+    idle_cycles(600);
+    expect_record(1, ERR_LINK_BEACON, LinkLaneLock, -1, 2);
+    expect_equal("chip 1 RTT records", count_records(1, ERR_LINK_RTT), 0);
+    expect_equal("chip 1 marks after a late BEACON", marks[1], 1);
+    show_records();
 
     // -------------------------------------------------------------------------
     // End
