@@ -159,14 +159,15 @@ module kq_link
   end
 
   time_t                      beacon_offset;
-  time_t                      trigger_lead;
+  time_t                      trigger_margin;
   logic signed [NetWidth-1:0] reply_net;
   latency_t                   reply_r_down;
 
-  // The lead is taken against the time base of cycle a + 7, so a TRIGGER that
-  // arrived before an alignment load is judged on the loaded time base.
+  // T - t_a is taken against the time base of cycle a + 7, so a TRIGGER that
+  // arrived before an alignment load is judged on the loaded time base. The
+  // sign of T - t_a - L_LINK_DELIVER is the late flag.
   assign beacon_offset = up_rx_arrival - up_rx_field - time_t'(delay);
-  assign trigger_lead = up_rx_field - now + time_t'(unsigned'(LLinkCheck - 1));
+  assign trigger_margin = up_rx_field - now - time_t'(unsigned'(LLinkDeliver - (LLinkCheck - 1)));
   assign reply_r_down = up_rx_field[FrameEchoLatencyLsb+:LinkRxLatencyWidth];
   assign reply_net = NetWidth'(up_rx_echo_count) - NetWidth'(up_rx_payload) -
       NetWidth'(latency_line[LatencyDelay-1]) - NetWidth'(reply_r_down);
@@ -217,7 +218,7 @@ module kq_link
     up_on_time         <= beacon_offset == '0;
     up_offset          <= beacon_offset[LinkWordWidth-1:0];
     up_load_time       <= up_rx_field + load_offset;
-    up_late            <= $signed(trigger_lead) < $signed(time_t'(LLinkDeliver));
+    up_late            <= trigger_margin[TimeWidth-1];
     up_count_saturated <= up_rx_echo_count == '1;
     up_hold_saturated  <= up_rx_payload == '1;
     up_rtt             <= up_rx_echo_count - up_rx_payload;
