@@ -1514,10 +1514,13 @@ ALIGNING     an echo result differs                                      MEASURI
 LOCKED       an echo result differs                                      MEASURING    ``LINK_RTT``
 LOCKED       a BEACON arrives off its expected cycle                     MEASURING    ``LINK_BEACON``
 LOCKED       no good BEACON for BEACON_TIMEOUT cycles                    MEASURING    ``LINK_TIMEOUT``
-not DOWN     restart command, or CTRL.follower written with one          MEASURING
-DOWN         restart command, or CTRL.follower written with one          DOWN
-any          CTRL.follower written with zero                             master
+not DOWN     restart command, or CTRL.follower changed to one            MEASURING
+DOWN         restart command, or CTRL.follower changed to one            DOWN
+any          CTRL.follower changed to zero                               master
 ===========  ==========================================================  ===========  ================
+
+A CTRL write that leaves CTRL.follower unchanged only sets CTRL.stop. A
+master reads LOCKED, so a master that is made a follower leaves LOCKED.
 
 Leaving LOCKED never changes the time base. It marks every link-sourced
 trigger line broken (section 12.6), because a trigger can have been missed
@@ -1558,8 +1561,14 @@ modulo 2^16, with TRIM signed. STATUS.odd is set when RTT - *r_up* - *r_down*
 is odd. A relock that moves one elastic buffer changes *D* by exactly that
 move, and TRIM holds only a fixed asymmetry of the two directions. A reply
 with no request outstanding, with another sequence number, with a saturated
-hold, or with RTT below *r_up* + *r_down* is dropped and logged
+hold or echo count, or with RTT below *r_up* + *r_down* is dropped and logged
 (``LINK_ECHO``).
+
+The requester takes a request as sent in the cycle in which it hands it to the
+port, L_LINK_PUSH cycles before its ready cycle. A reply that arrives after the
+next request was handed over is therefore dropped, even while that request
+still waits in the port. TRIM is added when the delay is taken, so a TRIM
+write counts from the next delay taken.
 
 In MEASURING the follower counts equal results in a row. An abandoned request
 sets the count to zero, and a result that differs from the previous one sets
@@ -1595,6 +1604,12 @@ base. When the load is taken, the follower is LOCKED from cycle *L* + 1 and
 takes its expected trigger sequence number from the BEACON's payload. When it
 is refused, the follower stays in ALIGNING and uses the next good BEACON, so a
 running schedule never sees its time base jump.
+
+A good BEACON that arrives while a requested load is still unanswered is
+ignored. A follower that leaves ALIGNING in cycle *L* - 2 or earlier withdraws
+its request. A load that is taken after the follower has left ALIGNING does not
+lock it, and the time base then holds the loaded value, which is the value it
+would have held when locked.
 
 In LOCKED, the start word of every good BEACON must arrive in the cycle in
 which the time base reads *t* + *D*. Otherwise the lock is lost (code
@@ -1643,10 +1658,23 @@ in cycle *a* + L_LINK_CHECK as follows.
   late (``LINK_LATE``). When the event queue is full it is dropped
   (``LINK_EVENT_FULL``). A dropped trigger marks the lines broken.
 
+The time *t_a* is taken as the time base in cycle *a* + L_LINK_CHECK - 1
+minus (L_LINK_CHECK - 1). Without a load in between this is the time base in cycle
+*a*, and for a TRIGGER that arrived before the alignment load it is the time
+that the loaded time base gives for cycle *a*.
+
+A DOWN trigger queue has room when the port does not report it full and fewer
+than two TRIGGER frames are counted in it. A frame is counted from the cycle in
+which it is accepted or forwarded until its last word has left the port, so a
+frame accepted in the cycle after another is judged correctly although the
+port has not yet seen the first. While a frame is on the line, a trigger can
+therefore be refused although the port has already freed the frame's slot.
+
 A good BEACON that arrives while the follower is LOCKED also carries the
 sender's next trigger sequence number. When it differs from the expected one,
 the gap is logged (``LINK_GAP``), the lines are marked broken and the expected
-number is taken from the BEACON. So a lost TRIGGER is found even when no later
+number is taken from the BEACON. A BEACON off its expected cycle is not
+checked for a gap, because the lock is lost. So a lost TRIGGER is found even when no later
 TRIGGER follows it.
 
 The event queue holds four entries, each with a target *T* and a line mask.
@@ -1756,6 +1784,10 @@ beacon timeout                                               as in section 12.5
 master link edge in cycle *E*, accepted or dropped           *E* + L_LINK_EDGE
 restart command or CTRL write in cycle *C*                   *C* + L_REG
 ===========================================================  ===================================
+
+A state change acts on the events of its event cycle, and the state field of
+STATUS shows it from the next cycle. A follower whose load is taken in cycle *L*
+handles the frames of event cycle *L* + 1 as LOCKED.
 
 12.11 Restart and reset
 -----------------------
