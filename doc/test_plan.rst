@@ -43,6 +43,17 @@ log records with the model, and fails on any assertion of the bound checkers.
    * - ``periph_timebase``, ``periph_trigger``, ``periph_errlog``
      - START timing and refusals, the glitch filters and their counters, the
        log slots, drops, drain order and registers.
+   * - ``link_unit``
+     - Three link units in a chain through delay lines, with a fixed delay
+       drawn per seed, an odd round trip and TRIM on the second hop, and a
+       time-base model per chip. Lock order from reset, a refused load, equal
+       time bases after every lock, DELAY, RTT, RX_LATENCY and STATUS.odd
+       against the delay formula, master triggers from the command and from
+       pin edges in consecutive cycles firing in one cycle on every chip, a
+       gap after a corrupted frame, late and unlocked drops, relock after a
+       change of receive latency, a BEACON off its cycle, the beacon timeout
+       with the stop, restart, register refusals and the log records with
+       their lanes, codes, details and event cycles.
    * - ``cond_cond``, ``cond_ch_regs``, ``cond_channel``
      - Conditioning chain with skew, exact zero and clip counts, the channel
        registers, and program-to-DAC timing of one channel.
@@ -227,6 +238,14 @@ The proofs are listed below with their last result.
        a halt. It can halt in its arrival cycle.
      - unbounded
      - FAIL
+   * - ``kq_link_events``
+     - Every accepted entry of the link event queue fires its lines once, in
+       the cycle in which the time base equals its target, and no line fires
+       otherwise. Count, full and empty exact.
+     - Four entries, a 6-bit time base that counts up by one or is loaded
+       while the queue is empty, targets at least two cycles ahead.
+     - unbounded (k-induction, 4)
+     - PASS
    * - ``kq_errlog``
      - Every event on every lane is logged as a record, counted as a drop or
        still held, and the drop counter adds every drop until it saturates,
