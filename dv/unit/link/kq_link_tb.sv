@@ -552,6 +552,31 @@ module kq_link_tb;
       expect_equal($sformatf("chip %0d records after triggers", c), records[c].size(), 0);
     end
 
+    // a third edge in a row finds the DOWN trigger queue full
+    clear_monitors();
+    @(negedge clk);
+    edge_time = now[Master] - 1;
+    pin_edge[Master] = 4'b0001;
+    @(negedge clk);
+    pin_edge[Master] = 4'b0010;
+    @(negedge clk);
+    pin_edge[Master] = 4'b0100;
+    @(negedge clk);
+    pin_edge[Master] = 4'b0000;
+    idle_cycles(300);
+    expect_fired(3'b111, edge_time + LinkTrigLatencyReset, 4'b0001);
+    expect_fired(3'b111, edge_time + 1 + LinkTrigLatencyReset, 4'b0010);
+    expect_fired(3'b000, 0, 4'b0100);
+    expect_record(Master, ERR_LINK_TX_FULL, LinkLaneTx, edge_time + 2 + LLinkEdge, 16'h0400);
+    expect_equal("master records", records[Master].size(), 1);
+    read_reg(Master, RegLinkDrops, value);
+    expect_equal("master drops", value, 1);
+    read_reg(Master, RegLinkStatus, value);
+    expect_equal("master sequence number after the drop", value[LinkStatusSeqLsb+:8], 5);
+    for (int c = 1; c < Chips; c++) begin
+      expect_equal($sformatf("chip %0d records after the drop", c), records[c].size(), 0);
+    end
+
     // a follower ignores its pin edges
     clear_monitors();
     @(negedge clk);
@@ -575,7 +600,7 @@ module kq_link_tb;
     idle_cycles(300);
     expect_fired(3'b011, edge_time + LinkTrigLatencyReset, 4'b0001);
     expect_record(2, ERR_LINK_CRC, LinkLaneUpRx, -1, 0);
-    expect_record(2, ERR_LINK_GAP, LinkLaneGap, -1, {8'd4, 8'd3});
+    expect_record(2, ERR_LINK_GAP, LinkLaneGap, -1, {8'd6, 8'd5});
     expect_equal("chip 2 gap records", count_records(2, ERR_LINK_GAP), 1);
     expect_equal("chip 2 marks", marks[2] >= 1, 1);
     expect_equal("chip 1 records", records[1].size(), 0);
@@ -596,8 +621,8 @@ module kq_link_tb;
     write_reg(Master, RegLinkTrigger, 32'b0010);
     idle_cycles(100);
     expect_fired(3'b001, edge_time + LLinkMin, 4'b0010);
-    expect_record(1, ERR_LINK_LATE, LinkLaneDrop, -1, {4'b0, 4'b0010, 8'd5});
-    expect_record(2, ERR_LINK_LATE, LinkLaneDrop, -1, {4'b0, 4'b0010, 8'd5});
+    expect_record(1, ERR_LINK_LATE, LinkLaneDrop, -1, {4'b0, 4'b0010, 8'd7});
+    expect_record(2, ERR_LINK_LATE, LinkLaneDrop, -1, {4'b0, 4'b0010, 8'd7});
     expect_equal("chip 1 marks", marks[1], 1);
     read_reg(1, RegLinkDrops, value);
     expect_equal("chip 1 drops", value, 1);
@@ -649,7 +674,7 @@ module kq_link_tb;
     write_reg(Master, RegLinkTrigger, 32'b0001);
     idle_cycles(300);
     expect_fired(3'b001, edge_time + LinkTrigLatencyReset, 4'b0001);
-    expect_record(1, ERR_LINK_UNLOCKED, LinkLaneDrop, -1, {4'b0, 4'b0001, 8'd6});
+    expect_record(1, ERR_LINK_UNLOCKED, LinkLaneDrop, -1, {4'b0, 4'b0001, 8'd8});
 
     // -------------------------------------------------------------------------
     // Restart
