@@ -50,7 +50,9 @@ log records with the model, and fails on any assertion of the bound checkers.
        time bases after every lock, DELAY, RTT, RX_LATENCY and STATUS.odd
        against the delay formula, master triggers from the command and from
        pin edges in consecutive cycles firing in one cycle on every chip, a
-       gap after a corrupted frame, late and unlocked drops, relock after a
+       gap after a corrupted frame, unlocked drops, late drops on both sides
+       of the limit, frames of a type a port does not expect, dropped echo
+       replies, a DOWN CRC error, relock after a
        change of receive latency, a BEACON off its cycle, the beacon timeout
        with the stop, restart, register refusals and the log records with
        their lanes, codes, details and event cycles.

@@ -164,12 +164,26 @@ module kq_link_tb;
     cycle <= rst_n ? cycle + 1 : 0;
   end
 
+  // A frame written by the bench replaces the line words while it is sent.
+  logic  up_override       [Chips];
+  word_t up_override_word  [Chips];
+  logic  down_override     [Chips];
+  word_t down_override_word[Chips];
+
   always_comb begin
     up_rx[Master]    = '0;
     down_rx[Chips-1] = '0;
     for (int h = 0; h < Hops; h++) begin
       up_rx[h+1] = down_history[h][(cycle-down_delay(h)+HistoryDepth)%HistoryDepth];
       down_rx[h] = up_history[h][(cycle-up_delay(h)+HistoryDepth)%HistoryDepth];
+    end
+    for (int c = 0; c < Chips; c++) begin
+      if (up_override[c]) begin
+        up_rx[c] = up_override_word[c];
+      end
+      if (down_override[c]) begin
+        down_rx[c] = down_override_word[c];
+      end
     end
   end
 
@@ -190,12 +204,13 @@ module kq_link_tb;
     logic [NumTriggers-1:0] lines;
   } firing_t;
 
-  record_t records          [Chips] [$];
-  firing_t firings          [Chips] [$];
-  int      marks            [Chips];
-  int      stops            [Chips];
-  time_t   stop_time        [Chips];
-  time_t   last_beacon_event[Chips];
+  record_t records             [Chips] [$];
+  firing_t firings             [Chips] [$];
+  int      marks               [Chips];
+  int      stops               [Chips];
+  time_t   stop_time           [Chips];
+  time_t   last_beacon_event   [Chips];
+  time_t   last_trigger_arrival[Chips];
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -229,11 +244,76 @@ module kq_link_tb;
         if (up_rx[c][3:0] == FRAME_BEACON) begin
           last_beacon_event[c] <= now[c] + LLinkCheck;
         end
+        if (up_rx[c][3:0] == FRAME_TRIGGER) begin
+          last_trigger_arrival[c] <= now[c];
+        end
       end else if (up_frame_word[c] != 0) begin
         up_frame_word[c] <= up_frame_word[c] - 1;
       end
     end
   end
+
+  // ===========================================================================
+  // Written frames
+  // ===========================================================================
+
+  // CRC-16, polynomial 0x1021, initial value 0xffff, most significant bit first
+  function automatic word_t frame_crc(word_t words[LinkFrameWords]);
+    word_t crc;
+    crc = 16'hffff;
+    for (int k = 0; k < LinkFrameWords - 1; k++) begin
+      for (int b = 15; b >= 0; b--) begin
+        crc = (crc[15] ^ words[k][b]) ? ((crc << 1) ^ 16'h1021) : (crc << 1);
+      end
+    end
+    return crc;
+  endfunction
+
+  // The frame is sent when the receiver's line holds idle words for the
+  // frame and two words after it, which the delay line already shows.
+  task automatic send_frame(int c, logic up, logic [3:0] frame_type, time_t field, word_t payload,
+                            logic bad_crc, output time_t arrival);
+    word_t words[LinkFrameWords];
+    logic  idle;
+    int    h;
+    int    delay;
+    words[0] = {12'hd5c, frame_type};
+    words[1] = field[47:32];
+    words[2] = field[31:16];
+    words[3] = field[15:0];
+    words[4] = payload;
+    words[5] = frame_crc(words) ^ (bad_crc ? 16'h0100 : 16'h0000);
+    h        = up ? c - 1 : c;
+    delay    = up ? down_delay(h) : up_delay(h);
+    idle     = 1'b0;
+    while (!idle) begin
+      @(negedge clk);
+      idle = 1'b1;
+      for (int k = 0; k < LinkFrameWords + 2; k++) begin
+        int index;
+        index = (cycle + k - delay + HistoryDepth) % HistoryDepth;
+        if ((up ? down_history[h][index] : up_history[h][index]) != '0) begin
+          idle = 1'b0;
+        end
+      end
+      if (up && up_frame_word[c] != 0) begin
+        idle = 1'b0;
+      end
+    end
+    arrival = now[c];
+    for (int k = 0; k < LinkFrameWords; k++) begin
+      if (up) begin
+        up_override[c]      = 1'b1;
+        up_override_word[c] = words[k];
+      end else begin
+        down_override[c]      = 1'b1;
+        down_override_word[c] = words[k];
+      end
+      @(negedge clk);
+    end
+    up_override[c]   = 1'b0;
+    down_override[c] = 1'b0;
+  endtask
 
   // ===========================================================================
   // Register access
@@ -439,6 +519,8 @@ module kq_link_tb;
       up_valid_in[c]   = c != Master;
       down_valid_in[c] = c != Chips - 1;
       marks[c]         = 0;
+      up_override[c]   = 1'b0;
+      down_override[c] = 1'b0;
       stops[c]         = 0;
       up_frame_word[c] = 0;
     end
@@ -629,6 +711,71 @@ module kq_link_tb;
     write_reg(Master, RegLinkTrigLatency, LinkTrigLatencyReset);
 
     // -------------------------------------------------------------------------
+    // Late limit
+    // -------------------------------------------------------------------------
+
+    // T - t_a runs from L_LINK_DELIVER - 3 to L_LINK_DELIVER + 3 on chip 1, and
+    // each follower is judged on the arrival seen at its UP port.
+    $display("late limit");
+    for (int extra = -3; extra <= 3; extra++) begin
+      int latency;
+      latency = LLinkTx + down_delay(0) + LLinkDeliver + extra;
+      clear_monitors();
+      write_reg(Master, RegLinkTrigLatency, latency);
+      edge_time = now[Master] + 3;
+      write_reg(Master, RegLinkTrigger, 32'b1000);
+      idle_cycles(120);
+      for (int c = 1; c < Chips; c++) begin
+        longint lead;
+        lead = longint'(edge_time + latency) - longint'(last_trigger_arrival[c]);
+        $display("chip %0d lead %0d", c, lead);
+        expect_equal($sformatf("chip %0d late records at lead %0d", c, lead), count_records(
+                     c, ERR_LINK_LATE), lead < LLinkDeliver ? 1 : 0);
+        expect_equal($sformatf("chip %0d firings at lead %0d", c, lead), firings[c].size(),
+                     lead < LLinkDeliver ? 0 : 1);
+        if (firings[c].size() == 1) begin
+          expect_equal($sformatf("chip %0d fire time", c), firings[c][0].at, edge_time + latency);
+        end
+      end
+      expect_equal("master firings", firings[Master].size(), 1);
+      if (firings[Master].size() == 1) begin
+        expect_equal("master fire time", firings[Master][0].at, edge_time + latency);
+      end
+    end
+    write_reg(Master, RegLinkTrigLatency, LinkTrigLatencyReset);
+
+    // -------------------------------------------------------------------------
+    // Frames a port does not expect
+    // -------------------------------------------------------------------------
+
+    $display("unexpected frames");
+    clear_monitors();
+    send_frame(1, 1'b1, FRAME_ECHO_REQ, 48'h12, '0, 1'b0, edge_time);
+    idle_cycles(20);
+    expect_record(1, ERR_LINK_FRAME, LinkLaneUpRx, edge_time + LLinkCheck, 16'h0002);
+    clear_monitors();
+    send_frame(1, 1'b1, FRAME_ECHO_RSP, 48'h0305ee, 16'h0010, 1'b0, edge_time);
+    idle_cycles(20);
+    expect_record(1, ERR_LINK_ECHO, LinkLaneUpRx, edge_time + LLinkCheck, 16'h00ee);
+    clear_monitors();
+    send_frame(1, 1'b1, FRAME_ECHO_RSP, 48'h0305ee, 16'hffff, 1'b0, edge_time);
+    idle_cycles(20);
+    expect_record(1, ERR_LINK_ECHO, LinkLaneUpRx, edge_time + LLinkCheck, 16'h01ee);
+    clear_monitors();
+    send_frame(Master, 1'b0, FRAME_BEACON, 48'h1234, '0, 1'b0, edge_time);
+    idle_cycles(20);
+    expect_record(Master, ERR_LINK_FRAME, LinkLaneDownRx, edge_time + LLinkCheck, 16'h0101);
+    clear_monitors();
+    send_frame(Master, 1'b0, FRAME_ECHO_REQ, 48'h34, '0, 1'b1, edge_time);
+    idle_cycles(20);
+    expect_record(Master, ERR_LINK_CRC, LinkLaneDownRx, edge_time + LLinkCheck, 16'h0001);
+    read_reg(Master, RegLinkCrcErrors, value);
+    expect_equal("master DOWN CRC errors", value, 32'h0001_0000);
+    for (int c = 1; c < Chips; c++) begin
+      expect_equal($sformatf("chip %0d state after written frames", c), state[c], LINK_LOCKED);
+    end
+
+    // -------------------------------------------------------------------------
     // Relock with a new receive latency
     // -------------------------------------------------------------------------
 
@@ -674,7 +821,7 @@ module kq_link_tb;
     write_reg(Master, RegLinkTrigger, 32'b0001);
     idle_cycles(300);
     expect_fired(3'b001, edge_time + LinkTrigLatencyReset, 4'b0001);
-    expect_record(1, ERR_LINK_UNLOCKED, LinkLaneDrop, -1, {4'b0, 4'b0001, 8'd8});
+    expect_record(1, ERR_LINK_UNLOCKED, LinkLaneDrop, -1, {4'b0, 4'b0001, 8'd15});
 
     // -------------------------------------------------------------------------
     // Restart

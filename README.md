@@ -343,11 +343,9 @@ full netlist count as failed when they cannot run.
   limits partial-line writes to one line every four cycles per target.
 * The link unit testbench (`link_unit`) runs the three chips with a
   behavioural model of the link port (`dv/unit/link/kq_link_port_model.sv`)
-  in place of the port RTL. It does not reach a follower's event queue full,
-  a follower's DOWN trigger queue full, an unexpected frame type, a dropped
-  echo reply, or a trigger exactly at the late limit, so `LINK_EVENT_FULL`,
-  `LINK_FRAME`, `LINK_ECHO` and the follower's `LINK_TX_FULL` are checked only
-  by the bound checker's lane rule.
+  in place of the port RTL. It does not reach a follower's event queue full
+  or a follower's DOWN trigger queue full, so `LINK_EVENT_FULL` and the
+  follower's `LINK_TX_FULL` are checked only by the bound checker's lane rule.
 * `kq_link_syn` has not been synthesized, so the timing of the link unit is
   not known. Its longest paths are the 48-bit arrival, late and load-time sums
   of the receive stage and the 48-bit target compare of the event queue.
