@@ -359,10 +359,11 @@ zero from the samples of that cycle. The halt code and the address of the
 halting instruction are kept in the status register and logged. The halt
 causes are the illegal instructions of section 3.2 (at the instruction's start
 cycle), fetch past the last address of a bank (at the cycle in which
-instruction 1,024 would start, code ``FETCH_PAST_END``), an empty instruction
-queue when an instruction is due (code ``QUEUE_UNDERRUN``), and the SYNC and
-BAR cases of sections 4.4, 4.5 and 12.6. A follower of the chip link can stop
-its busy channels when it loses lock (section 12.9), as the stop command does.
+instruction 1,024 would start, code ``FETCH_PAST_END``), and the SYNC and BAR
+cases of sections 4.4, 4.5 and 12.6. Fetch delivers one instruction per cycle,
+and L_START and L_SWAP cover its restart, so the next instruction is always in
+the instruction queue when it is due. A follower of the chip link can stop its
+busy channels when it loses lock (section 12.9), as the stop command does.
 
 The stop command stops a channel in cycle *C* + L_REG. A busy channel then
 drains and ends STOPPED. A channel that is not busy enters STOPPED at once.
@@ -777,6 +778,16 @@ The discrimination set selects the rotation, threshold, shifts and weight base
 of reflectometry and the filter length, dwell and polarity of charge sensing.
 The input's mode (reflectometry or charge sensing) is a register of the input.
 
+An RDO takes the values of its set in its start cycle *S*. Unlike most
+registers (section 2), a set register takes a write in the cycle *C* + 1 in
+which the write reaches it, so an RDO that starts in cycle *S* uses every set
+value written in cycle *S* - 2 or earlier. A write accepted from *S* - 1 to
+*W* - 1 is refused by the lock (section 9.3) and leaves the old value, and a
+later write is used by later RDOs only. The readout NCO advances by the new 2
+``rinc`` from cycle *C* + L_REG on, so a frequency written in *S* - 3 is used
+from cycle *S* and one written in *S* - 2 from cycle *S* + 1, both before the
+window opens.
+
 7.2 Reflectometry
 -----------------
 
@@ -976,6 +987,26 @@ Stage  Register contents
 -1     outcome view with the pending flag, window request
 0      window start at the readout input, invalid write of a rejected RDO
 =====  ===========================================================================
+
+8.4 Channel boundaries
+----------------------
+
+Every signal between a channel and a shared unit leaves a flop on its way
+out, so that no path runs from one channel through a shared unit into another
+channel in one cycle. Most such signals pass only a short decode before the
+next flop. Two groups of paths do more, by design:
+
+* the RDO arbitration of the measurement unit, which compares the bit and
+  input of each announcement with those of every lower channel and reads the
+  busy and update-mode state of the inputs before its stage -2 register;
+* the issue engine's inputs for trigger edges, barrier release and barrier
+  failure, which feed the error-code priority and the ownership decodes in the
+  cycle they arrive.
+
+Splitting either would add a cycle to L_ANN, L_SYNC or L_BAR and so to the
+feedback latency or the trigger response. Their worst setup slack at the slow
+corner before placement is +1258.2 ps (``make synth``, full design), the
+least of any path that crosses a channel boundary.
 
 9 Memories
 ==========
@@ -1269,7 +1300,7 @@ below.
 Event                                           Response
 ==============================================  ============================================
 illegal instruction, short END                  halt at the instruction's start, zero output
-fetch past the end of a bank, queue underrun    halt, zero output
+fetch past the end of a bank                    halt, zero output
 SYNC or BAR timeout, halted barrier member      halt, zero output
 result late or invalid at a conditional start   default bit used, violation flag set
 stale result, rejected RDO                      result dropped or written invalid
@@ -1302,7 +1333,7 @@ Code     Name                   Detail field
 0x04     ENV_RANGE              instruction address
 0x05     SHORT_END              instruction address
 0x06     FETCH_PAST_END         1024
-0x07     QUEUE_UNDERRUN         instruction address
+0x07     reserved               none
 0x08     SYNC_TIMEOUT           instruction address
 0x09     BAR_TIMEOUT            instruction address
 0x0a     BAR_MEMBER_HALTED      instruction address
@@ -1546,9 +1577,9 @@ The DOWN port of every chip answers each ECHO_REQ with an ECHO_RSP that carries
 the request's sequence number, the port's own receive latency and the hold.
 The hold is the number of cycles from the arrival of the request's start word
 to the departure of the reply's start word, saturating at 0xffff. The reply is
-ready L_LINK_ECHO cycles after the request's start word arrived, and a request
-that arrives while a reply is still waiting replaces it. The latency and the
-hold are taken in the cycle the reply's start word is sent.
+ready L_LINK_ECHO cycles after the request's start word arrived, and a reply
+that is still unsent when the next one is ready is replaced by it. The latency
+and the hold are taken in the cycle the reply's start word is sent.
 
 A reply to the outstanding request gives RTT = count - hold. With *r_up* the
 follower's UP receive latency in the cycle the reply arrives and *r_down* the
@@ -1709,11 +1740,16 @@ port starts the first of the following that applies.
 3. A ready ECHO_RSP, ECHO_REQ or BEACON, in this order.
 4. Otherwise the idle word.
 
-A stream of triggers can therefore delay the other frames by one frame slot
-and never starve them. A BEACON's payload is the sequence number of the last
-TRIGGER sent on the port plus one. On a follower, the value from its expected
-number is used until it sends its first TRIGGER after entering LOCKED. So a
-BEACON never announces a number whose TRIGGER has not yet left the port.
+No frame counts as sent after ``rst_n``. ECHO_RSP, ECHO_REQ and BEACON have
+one waiting place each, so a frame of one of them that is still unsent when
+the next one is ready is replaced by it. A stream of triggers can therefore
+delay the other frames by one frame slot and never starve them.
+
+A BEACON's payload is the sequence number of the last TRIGGER sent on the port
+plus one. On a follower, the value from its expected number is used until it
+sends its first TRIGGER after entering LOCKED. A TRIGGER whose start word is
+sent in the cycle after the expected number is taken counts as sent after it.
+So a BEACON never announces a number whose TRIGGER has not yet left the port.
 
 With BEACON_INTERVAL and ECHO_INTERVAL at least 256 cycles, at most one
 BEACON and one ECHO_RSP can pass a TRIGGER on a DOWN port, and at most one

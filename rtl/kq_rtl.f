@@ -21,6 +21,15 @@ rtl/common/kq_sync2.sv
 rtl/common/kq_fifo.sv
 rtl/common/kq_ram_sp.sv
 rtl/common/kq_ram_1r1w.sv
+rtl/link/kq_link_crc.sv
+rtl/link/kq_link_rx.sv
+rtl/link/kq_link_tx.sv
+rtl/link/kq_link_port.sv
+rtl/link/kq_link_events.sv
+rtl/link/kq_link_regs.sv
+rtl/link/kq_link_echo.sv
+rtl/link/kq_link_lock.sv
+rtl/link/kq_link.sv
 rtl/fetch/kq_prog_fetch.sv
 rtl/fetch/kq_decode.sv
 rtl/issue/kq_issue.sv
@@ -28,6 +37,8 @@ rtl/issue/kq_barrier.sv
 rtl/nco/kq_sincos_rom.sv
 rtl/nco/kq_sincos.sv
 rtl/nco/kq_nco.sv
+rtl/env/kq_env_interp.sv
+rtl/env/kq_env_mix.sv
 rtl/env/kq_env.sv
 rtl/env/kq_env_mem.sv
 rtl/env/kq_env_host.sv
@@ -43,6 +54,8 @@ rtl/host/kq_host_regs.sv
 rtl/host/kq_reg_xbar.sv
 rtl/host/kq_mem_beat.sv
 rtl/host/kq_mem_gather.sv
+rtl/host/kq_mem_write.sv
+rtl/host/kq_mem_read.sv
 rtl/host/kq_mem_port.sv
 rtl/periph/kq_timebase.sv
 rtl/periph/kq_trigger.sv
@@ -66,9 +79,4 @@ rtl/capture/kq_cap_raw.sv
 rtl/capture/kq_cap_admit.sv
 rtl/capture/kq_cap_burst.sv
 rtl/capture/kq_capture.sv
-rtl/link/kq_link_events.sv
-rtl/link/kq_link_regs.sv
-rtl/link/kq_link_echo.sv
-rtl/link/kq_link_lock.sv
-rtl/link/kq_link.sv
 rtl/top/kq_top.sv

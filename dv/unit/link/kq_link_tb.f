@@ -9,6 +9,12 @@ rtl/link/kq_link_regs.sv
 rtl/link/kq_link_echo.sv
 rtl/link/kq_link_lock.sv
 rtl/link/kq_link.sv
-dv/unit/link/kq_link_port_model.sv
+rtl/common/kq_fifo.sv
+rtl/link/kq_link_crc.sv
+rtl/link/kq_link_rx.sv
+rtl/link/kq_link_tx.sv
+rtl/link/kq_link_port.sv
+dv/sva/kq_fifo_chk.sv
+dv/sva/kq_link_port_chk.sv
 dv/sva/kq_link_events_chk.sv
 dv/sva/kq_link_chk.sv
