@@ -238,6 +238,7 @@ units should then be cut from netlists of the RTL that is released.
 | `kq_stats_syn` | 34,416 | not run, +1245.9 ps before placement |
 | `kq_env_interp` | 18,609 | not run, +833.6 ps before placement |
 | `kq_env_mix` | 24,679 | not run, +596.6 ps before placement |
+| `kq_link_syn` | not synthesized | not run. It is built with `make synth SYN_TOP=kq_link_syn` and laid out with `make pnr PNR_UNIT=kq_link_syn` |
 | `kq_prog_fetch`, `kq_nco`, `kq_env_mem`, `kq_ch_regs` | 4,782, 27,232, 22,281, 8,154 | not run |
 | `kq_decode`, `kq_issue` | 5,343, 13,282 | not run, and their RTL was still changing |
 | `kq_trigger`, `kq_env_host`, `kq_barrier`, `kq_timebase`, `kq_meas`, `kq_errlog`, `kq_capture` | 1,742, 2,519, 4,034, 4,190, 10,247, 18,351, 20,701 | not run |
@@ -279,7 +280,7 @@ full netlist count as failed when they cannot run.
   layout of 35,000 cells took nearly three hours and 11 GB on this shared
   machine: `kq_iir_syn`, `kq_ddc`,
   `kq_ro_nco`, `kq_integrator`, `kq_discriminator`, `kq_charge_sense`,
-  `kq_stats_syn`, `kq_env_interp`, `kq_env_mix`, the channel units
+  `kq_stats_syn`, `kq_env_interp`, `kq_env_mix`, `kq_link_syn`, the channel units
   (`kq_prog_fetch`, `kq_decode`, `kq_issue`, `kq_nco`, `kq_ch_regs`,
   `kq_env_mem`) and the shared units. `kq_iir` and `kq_stats` are laid out
   only at reduced sizes. So the requirement that a release passes
