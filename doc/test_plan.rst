@@ -404,6 +404,12 @@ full run.
      - 7
      - none in a coverage build of ``link_port`` with seed 1 (``make
        coverage`` not yet run with them)
+   * - ``kq_link_chk``
+     - A time-base load of the link, a stop on lock loss, a full event queue
+       and an event that fires two lines.
+     - 4
+     - none in a coverage build of ``link_unit`` with seed 1 (``make
+       coverage`` not yet run with them)
 
 Condition 3 is illegal and halts at the issue decision. A condition field on
 RDO, WAIT, SYNC, BAR or END is a reserved bit, so the decoder halts the word

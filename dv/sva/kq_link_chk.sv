@@ -10,6 +10,8 @@ module kq_link_chk
     input logic                             follower,
     input link_state_e                      state,
     input logic                             events_empty,
+    input logic                             events_full,
+    input logic        [   NumTriggers-1:0] fire,
     input logic                             insert,
     input logic                             align_load,
     input time_t                            align_load_time,
@@ -128,6 +130,12 @@ module kq_link_chk
   c_stop :
   cover property (align_stop);
 
+  c_full :
+  cover property (events_full);
+
+  c_fire_two :
+  cover property ($countones(fire) >= 2);
+
 endmodule
 
 bind kq_link kq_link_chk u_kq_link_chk (
@@ -136,6 +144,8 @@ bind kq_link kq_link_chk u_kq_link_chk (
     .follower        (follower),
     .state           (state),
     .events_empty    (events_empty),
+    .events_full     (events_full),
+    .fire            (trig.fire),
     .insert          (insert),
     .align_load      (align.load),
     .align_load_time (align.load_time),

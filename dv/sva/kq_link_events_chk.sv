@@ -125,12 +125,6 @@ module kq_link_events_chk
   assert property (int'(count) == shadow_count)
   else $error("kq_link_events_chk: count %0d, %0d entries accepted", count, shadow_count);
 
-  c_full :
-  cover property (full);
-
-  c_fire_two :
-  cover property ($countones(fire) >= 2);
-
 endmodule
 
 bind kq_link_events kq_link_events_chk #(

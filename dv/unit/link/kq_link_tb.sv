@@ -659,6 +659,30 @@ module kq_link_tb;
       expect_equal($sformatf("chip %0d records after the drop", c), records[c].size(), 0);
     end
 
+    // a fifth trigger within L_LINK finds the master's event queue full
+    begin
+      time_t edges[5];
+      clear_monitors();
+      for (int k = 0; k < 5; k++) begin
+        edges[k] = now[Master] + 3;
+        write_reg(Master, RegLinkTrigger, 32'(1 << (k % NumTriggers)));
+        idle_cycles(20);
+      end
+      idle_cycles(300);
+      foreach (firings[c]) begin
+        expect_equal($sformatf("chip %0d firings of a full queue", c), firings[c].size(), 4);
+        foreach (firings[c][k]) begin
+          if (k < 4) begin
+            expect_equal($sformatf("chip %0d firing %0d", c, k), firings[c][k].at,
+                         edges[k] + LinkTrigLatencyReset);
+          end
+        end
+      end
+      expect_record(Master, ERR_LINK_TX_FULL, LinkLaneTx, edges[4] + LLinkEdge, 16'h0100);
+      read_reg(Master, RegLinkDrops, value);
+      expect_equal("master drops with a full event queue", value, 2);
+    end
+
     // a follower ignores its pin edges
     clear_monitors();
     @(negedge clk);
@@ -682,7 +706,7 @@ module kq_link_tb;
     idle_cycles(300);
     expect_fired(3'b011, edge_time + LinkTrigLatencyReset, 4'b0001);
     expect_record(2, ERR_LINK_CRC, LinkLaneUpRx, -1, 0);
-    expect_record(2, ERR_LINK_GAP, LinkLaneGap, -1, {8'd6, 8'd5});
+    expect_record(2, ERR_LINK_GAP, LinkLaneGap, -1, {8'd10, 8'd9});
     expect_equal("chip 2 gap records", count_records(2, ERR_LINK_GAP), 1);
     expect_equal("chip 2 marks", marks[2] >= 1, 1);
     expect_equal("chip 1 records", records[1].size(), 0);
@@ -703,8 +727,8 @@ module kq_link_tb;
     write_reg(Master, RegLinkTrigger, 32'b0010);
     idle_cycles(100);
     expect_fired(3'b001, edge_time + LLinkMin, 4'b0010);
-    expect_record(1, ERR_LINK_LATE, LinkLaneDrop, -1, {4'b0, 4'b0010, 8'd7});
-    expect_record(2, ERR_LINK_LATE, LinkLaneDrop, -1, {4'b0, 4'b0010, 8'd7});
+    expect_record(1, ERR_LINK_LATE, LinkLaneDrop, -1, {4'b0, 4'b0010, 8'd11});
+    expect_record(2, ERR_LINK_LATE, LinkLaneDrop, -1, {4'b0, 4'b0010, 8'd11});
     expect_equal("chip 1 marks", marks[1], 1);
     read_reg(1, RegLinkDrops, value);
     expect_equal("chip 1 drops", value, 1);
@@ -821,7 +845,7 @@ module kq_link_tb;
     write_reg(Master, RegLinkTrigger, 32'b0001);
     idle_cycles(300);
     expect_fired(3'b001, edge_time + LinkTrigLatencyReset, 4'b0001);
-    expect_record(1, ERR_LINK_UNLOCKED, LinkLaneDrop, -1, {4'b0, 4'b0001, 8'd15});
+    expect_record(1, ERR_LINK_UNLOCKED, LinkLaneDrop, -1, {4'b0, 4'b0001, 8'd19});
 
     // -------------------------------------------------------------------------
     // Restart
