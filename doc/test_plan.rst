@@ -46,7 +46,8 @@ log records with the model, and fails on any assertion of the bound checkers.
    * - ``link_unit``
      - Three link units in a chain through delay lines, with a fixed delay
        drawn per seed, an odd round trip and TRIM on the second hop, and a
-       time-base model per chip. Lock order from reset, a refused load, equal
+       time-base model per chip. The BEACON and ECHO_REQ cadence with the
+       BEACON stamp and echo numbers, lock order from reset, a refused load, equal
        time bases after every lock, DELAY, RTT, RX_LATENCY and STATUS.odd
        against the delay formula, master triggers from the command and from
        pin edges in consecutive cycles firing in one cycle on every chip, a

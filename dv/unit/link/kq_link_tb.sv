@@ -234,6 +234,57 @@ module kq_link_tb;
     end
   end
 
+  // frames sent by each chip, per port
+  typedef struct {
+    time_t       at;
+    logic [3:0]  frame_type;
+    time_t       field;
+    logic [15:0] payload;
+  } sent_t;
+
+  sent_t sent[Chips][2][$];
+  sent_t sending[Chips][2];
+  int    sent_word[Chips][2];
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < Chips; c++) begin
+        for (int p = 0; p < 2; p++) begin
+          word_t word;
+          word = p == 0 ? up_tx[c] : down_tx[c];
+          if (sent_word[c][p] == 0) begin
+            if (word[15:4] == LinkStartMark) begin
+              sending[c][p].at         <= now[c];
+              sending[c][p].frame_type <= word[3:0];
+              sent_word[c][p]          <= 1;
+            end
+          end else begin
+            case (sent_word[c][p])
+              1: sending[c][p].field[47:32] <= word;
+              2: sending[c][p].field[31:16] <= word;
+              3: sending[c][p].field[15:0] <= word;
+              4: sending[c][p].payload <= word;
+              default: sent[c][p].push_back(sending[c][p]);
+            endcase
+            sent_word[c][p] <= sent_word[c][p] == 5 ? 0 : sent_word[c][p] + 1;
+          end
+        end
+      end
+    end
+  end
+
+  function automatic int find_sent(int c, int p, logic [3:0] frame_type, time_t after, int skip);
+    foreach (sent[c][p][k]) begin
+      if (sent[c][p][k].frame_type == frame_type && sent[c][p][k].at >= after) begin
+        if (skip == 0) begin
+          return k;
+        end
+        skip--;
+      end
+    end
+    return -1;
+  endfunction
+
   // good BEACONs at the UP port of each follower, by event cycle
   int up_frame_word[Chips];
 
@@ -324,12 +375,15 @@ module kq_link_tb;
   endtask
 
   // The request is on the bus in cycle C + 1 and the response in C + 2.
+  time_t request_time[Chips];
+
   task automatic access (int c, logic write, logic [7:0] offset, logic [31:0] data,
                          output logic [31:0] rdata, output logic error);
     @(negedge clk);
+    request_time[c] = now[c];
     reg_valid[c] = 1'b1;
     reg_write[c] = write;
-    reg_addr[c]  = RegLinkBase | RegAddrWidth'(offset);
+    reg_addr[c] = RegLinkBase | RegAddrWidth'(offset);
     reg_wdata[c] = data;
     @(negedge clk);
     reg_valid[c] = 1'b0;
@@ -484,10 +538,12 @@ module kq_link_tb;
   // ===========================================================================
 
   logic        [31:0] value;
+  time_t              beacon_start;
+  time_t              echo_start;
   logic               refused;
   time_t              edge_time;
-  int                 lock_order[    $];
-  link_state_e        last_state[Chips];
+  int                 lock_order   [    $];
+  link_state_e        last_state   [Chips];
 
   // state changes of every chip, in order
   always_ff @(posedge clk) begin
@@ -521,6 +577,8 @@ module kq_link_tb;
       marks[c]         = 0;
       up_override[c]   = 1'b0;
       down_override[c] = 1'b0;
+      sent_word[c][0]  = 0;
+      sent_word[c][1]  = 0;
       stops[c]         = 0;
       up_frame_word[c] = 0;
     end
@@ -561,12 +619,39 @@ module kq_link_tb;
     write_reg(2, RegLinkTrim, 1);
     for (int c = 0; c < Chips; c++) begin
       write_reg(c, RegLinkBeaconInterval, 256);
+      if (c == Master) begin
+        beacon_start = request_time[c] + LReg - 1;
+      end
     end
     refuse_load[1] = 1'b1;
     for (int c = 1; c < Chips; c++) begin
       write_reg(c, RegLinkEchoInterval, 256);
       write_reg(c, RegLinkEchoCount, 2);
       write_reg(c, RegLinkCtrl, 1);
+      if (c == 1) begin
+        echo_start = request_time[c] + LReg - 1;
+      end
+    end
+
+    // BEACON and ECHO_REQ cadence, each from the cycle C + L_REG of its write
+    idle_cycles(600);
+    for (int k = 0; k < 2; k++) begin
+      int index;
+      index = find_sent(Master, 1, FRAME_BEACON, beacon_start, k);
+      expect_equal($sformatf("master BEACON %0d found", k), index >= 0, 1);
+      if (index >= 0) begin
+        expect_equal($sformatf("master BEACON %0d start", k), sent[Master][1][index].at,
+                     beacon_start + LLinkPush + 256 * k);
+        expect_equal($sformatf("master BEACON %0d field", k), sent[Master][1][index].field,
+                     sent[Master][1][index].at);
+      end
+      index = find_sent(1, 0, FRAME_ECHO_REQ, echo_start, k);
+      expect_equal($sformatf("chip 1 ECHO_REQ %0d found", k), index >= 0, 1);
+      if (index >= 0) begin
+        expect_equal($sformatf("chip 1 ECHO_REQ %0d start", k), sent[1][0][index].at,
+                     echo_start + LLinkPush + 256 * k);
+        expect_equal($sformatf("chip 1 ECHO_REQ %0d number", k), sent[1][0][index].field[7:0], k);
+      end
     end
 
     // a refused load leaves the follower in ALIGNING for the next BEACON
