@@ -45,6 +45,20 @@ log records with the model, and fails on any assertion of the bound checkers.
        cycles around them and the link stop, the glitch filters and their
        counters, link-sourced lines, broken marks and the SOURCE lock, the log
        slots of all 35 lanes, drops, drain order and registers.
+   * - ``link_unit``
+     - Three link units in a chain through delay lines, with a fixed delay
+       drawn per seed, an odd round trip and TRIM on the second hop, and a
+       time-base model per chip. The BEACON and ECHO_REQ cadence with the
+       BEACON stamp and echo numbers, lock order from reset, a refused load, equal
+       time bases after every lock, DELAY, RTT, RX_LATENCY and STATUS.odd
+       against the delay formula, master triggers from the command and from
+       pin edges in consecutive cycles firing in one cycle on every chip, a
+       gap after a corrupted frame, unlocked drops, late drops on both sides
+       of the limit, frames of a type a port does not expect, dropped echo
+       replies, a DOWN CRC error, relock after a
+       change of receive latency, a BEACON off its cycle, the beacon timeout
+       with the stop, restart, register refusals and the log records with
+       their lanes, codes, details and event cycles.
    * - ``cond_cond``, ``cond_ch_regs``, ``cond_channel``
      - Conditioning chain with skew, exact zero and clip counts, the channel
        registers, program-to-DAC timing of one channel, and its link stop and
@@ -266,6 +280,14 @@ The proofs are listed below with their last result.
        a halt. It can halt in its arrival cycle.
      - unbounded
      - FAIL
+   * - ``kq_link_events``
+     - Every accepted entry of the link event queue fires its lines once, in
+       the cycle in which the time base equals its target, and no line fires
+       otherwise. Count, full and empty exact.
+     - Four entries, a 6-bit time base that counts up by one or is loaded
+       while the queue is empty, targets at least two cycles ahead.
+     - unbounded (k-induction, 4)
+     - PASS
    * - ``kq_errlog``
      - Every event on every lane is logged as a record, counted as a drop or
        still held, and the drop counter adds every drop until it saturates,
@@ -404,6 +426,12 @@ full run.
        ready TRIGGER, a BEACON right after a TRIGGER and a replaced ECHO_RSP.
      - 7
      - none in a coverage build of ``link_port`` with seed 1 (``make
+       coverage`` not yet run with them)
+   * - ``kq_link_chk``
+     - A time-base load of the link, a stop on lock loss, a full event queue
+       and an event that fires two lines.
+     - 4
+     - none in a coverage build of ``link_unit`` with seed 1 (``make
        coverage`` not yet run with them)
 
 Condition 3 is illegal and halts at the issue decision. A condition field on
