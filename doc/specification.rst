@@ -1354,7 +1354,11 @@ Lane      Source  Events
 
 A round-robin arbiter moves one pending record per cycle into a 16-entry log
 FIFO while the FIFO has room. It takes the lowest occupied lane above the lane it took last, or the
-lowest occupied lane when there is none above. An event that finds its lane
+lowest occupied lane when there is none above. A record that entered its lane
+in cycle *t* + 1 can be moved from cycle *t* + 2, and a record moved in cycle
+*m* is held in the FIFO from cycle *m* + 1. LOG_STATUS, LOG_INFO and the log
+cause count it from then on, so the record of an event in cycle *t* is read
+from cycle *t* + 3 at the earliest. An event that finds its lane
 still occupied increments the drop counter instead, so every event is either
 recorded or counted. A lane that is emptied in a cycle takes a new event in
 that same cycle. A sticky flag per source records that the source reported

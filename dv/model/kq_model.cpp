@@ -136,7 +136,9 @@ void Model::reset_state() {
   log_slot_full_.fill(false);
   log_fifo_.clear();
   log_events_.clear();
+  mem_refusals_.clear();
   log_pointer_ = 0;
+  log_moved_ = ~uint64_t{0};
   log_drops_ = 0;
   log_sticky_ = 0;
   pending_pops_ = 0;
@@ -252,7 +254,7 @@ void Model::begin_cycle() {
     }
   }
 
-  const unsigned causes = irq_status_ | (log_count() > 0 ? 1u : 0u);
+  const unsigned causes = irq_status_ | (log_held() > 0 ? 1u : 0u);
   irq_ = (causes & irq_enable_) != 0;
 
   for (int channel = 0; channel < NumChannels; ++channel) status_before_[channel] = status_word(channel);

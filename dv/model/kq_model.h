@@ -158,6 +158,11 @@ class Model {
   void set_trace(bool trace) { trace_ = trace; }
   void set_covering(bool covering) { covering_ = covering; }
   size_t log_count() const { return log_fifo_.size() - pending_pops_; }
+  // records a read sees, without the one the arbiter moves in this cycle
+  size_t log_held() const {
+    const size_t count = log_count();
+    return log_moved_ == cycle_ && count > 0 ? count - 1 : count;
+  }
   uint64_t cycle_at_time(uint64_t time) const;
   std::string describe(int channel) const;
 
@@ -603,7 +608,9 @@ class Model {
   std::array<bool, NumLogLanes> log_slot_full_{};
   std::deque<LogRecord> log_fifo_;
   std::vector<LogRecord> log_events_;
+  std::deque<LogRecord> mem_refusals_;  // refused beats past the first of a cycle
   unsigned log_pointer_ = 0;
+  uint64_t log_moved_ = ~uint64_t{0};  // cycle of the arbiter's last move
   uint32_t log_drops_ = 0;
   unsigned log_sticky_ = 0;
   size_t pending_pops_ = 0;

@@ -317,7 +317,7 @@ uint32_t Model::read_register(uint32_t address, bool log_probe, RegResult* resul
       }
 
     case RegErrlogBase: {
-      const size_t held = log_count();
+      const size_t held = log_held();
       switch (offset) {
         case RegLogStatus:
           return static_cast<uint32_t>(held);
@@ -463,6 +463,7 @@ void Model::log_advance() {
         cover_code("log_", log_slot_[lane].code);
         log_slot_full_[lane] = false;
         log_pointer_ = (lane + 1) % NumLogLanes;
+        log_moved_ = cycle_;
         break;
       }
     }
@@ -479,6 +480,13 @@ void Model::log_advance() {
     }
   }
   log_events_.clear();
+
+  // The port decides the beats of a burst one by one, so the refusals that
+  // the model learns from one response enter the lane one per cycle.
+  if (!mem_refusals_.empty()) {
+    log_events_.push_back(mem_refusals_.front());
+    mem_refusals_.pop_front();
+  }
 }
 
 std::string Model::log_resolve(uint64_t time, uint32_t info) {
@@ -961,7 +969,13 @@ void Model::log_refusal(uint32_t address, uint64_t from) {
     if (reset == -1) record.alt_code = ErrMemLocked;
   }
   record.lane = SrcHostMem + NumTriggers - 1;
-  log_events_.push_back(record);
+  bool lane_taken = !mem_refusals_.empty();
+  for (const LogRecord& event : log_events_) lane_taken |= event.lane == record.lane;
+  if (lane_taken) {
+    mem_refusals_.push_back(record);
+  } else {
+    log_events_.push_back(record);
+  }
 }
 
 void Model::forget(uint32_t address, unsigned strobe) {
