@@ -1252,6 +1252,31 @@ stop is cleared the engine writes the next record at WPTR. While the drain is
 in progress a write to a capture register other than CMD completes with SLVERR
 (``SOFT_RESET``).
 
+9.4.5 Interrupt causes
+~~~~~~~~~~~~~~~~~~~~~~
+
+The engine drives causes 3 to 5 of IRQ_STATUS. The cycles in which each cause
+is set and cleared are listed below. RPTR and THRESHOLD written in cycle *C*
+hold their new value from cycle *C* + 2, and WPTR is taken as it stands in
+each cycle.
+
+==========  ==================================================  ==============================
+Cause       Set in cycle *t*                                    Cleared
+==========  ==================================================  ==============================
+threshold   THRESHOLD of cycle *t* - 1 is not zero and the      in every other cycle
+            bytes held in cycle *t* - 2, (WPTR - RPTR) mod
+            SIZE, are at least THRESHOLD of cycle *t* - 1
+overflow    *t* = *d* + 3 for a record that completes in        by a write of IRQ_STATUS
+            cycle *d* and is dropped                            with bit 4 set
+error       *t* = *e* + 2 for the response whose handshake      by a write of IRQ_STATUS
+            in cycle *e* stops the engine                       with bit 5 set
+==========  ==================================================  ==============================
+
+An IRQ_STATUS write accepted in cycle *C* clears its causes from cycle *C* + 2,
+unless the cause is set again in that cycle. Writing bit 3 has no effect. A
+response other than OKAY that comes while the engine is already stopped sets
+no cause.
+
 10 Errors
 =========
 

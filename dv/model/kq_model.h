@@ -533,7 +533,7 @@ class Model {
   void capture_stop(const std::string& why);
   bool capture_write(uint32_t address, uint32_t data, RegResult* result);
   uint32_t capture_read(uint32_t address, RegResult* result);
-  unsigned capture_irq_unknown() const;
+  void capture_causes();
 
   // ---------------------------------------------------------------------------
   // Data

@@ -84,6 +84,7 @@ const CaptureView& Model::capture_view(uint64_t cycle) {
 // capture enabled while a window is open starts with the sample of C + 1.
 void Model::capture_begin() {
   CaptureState& state = capture_;
+  capture_causes();
 
   // A DROPS write or an enable from none, accepted in C, clears the
   // overflow bit in C + 2, ahead of the drops that show in that cycle.
@@ -118,7 +119,6 @@ void Model::capture_begin() {
     if (view.draining || (state.ctrl != 0 && !view.idle)) continue;
     if (state.ctrl == 0 && (write.data & 7) != 0) state.overflow_clear = cycle_ + 1;
     state.ctrl = write.data & 7;
-    state.ever_enabled |= state.ctrl != 0;
   }
 }
 
@@ -171,6 +171,7 @@ void Model::capture_admit() {
     if (!accepting || !room || !slot) {
       ++state.totals.dropped;
       state.drops_shown.push_back(cycle_ + 2);
+      state.overflow_cause_due.push_back(cycle_ + 3);
       // first drop, logged with time t + 1
       if (state.overflow_armed) {
         state.overflow_armed = false;
@@ -206,6 +207,7 @@ void Model::capture_drain_done() {
     state.wptr = 0;
     state.rptr = 0;
     state.rptr_admit = 0;
+    state.cause_rptr = 0;
     state.rptr_writes.clear();
   }
   state.error_draining = false;
@@ -222,6 +224,7 @@ void Model::capture_stop(const std::string& why) {
   state.stop_cycle = cycle_;
   state.error_draining = true;
   state.order_known = false;
+  state.error_cause_due.push_back(cycle_ + 2);
   log_event(SrcCapture, ErrCaptureWrite, 0);
   notes_.push_back("capture stopped: " + why);
 }
@@ -522,7 +525,36 @@ uint32_t Model::capture_read(uint32_t address, RegResult* result) {
   }
 }
 
-// The threshold, overflow and error causes follow the engine's own timing.
-unsigned Model::capture_irq_unknown() const { return capture_.ever_enabled ? 0x38u : 0u; }
+// Interrupt causes 3 to 5. RPTR and THRESHOLD reach their registers in
+// C + 2, one cycle before the model applies them.
+void Model::capture_causes() {
+  CaptureState& state = capture_;
+  for (const PendingWrite& write : pending_writes_) {
+    if (write.effect_cycle != cycle_ + 1 || !write.judged || write.refusal != ErrNone) continue;
+    if ((write.address & 0xff00) != RegCapBase || capture_view(cycle_ - 1).draining) continue;
+    if (write.address == RegCapBase + RegCapRptr) state.cause_rptr = write.data;
+    if (write.address == RegCapBase + RegCapThreshold) state.cause_threshold = write.data;
+  }
+
+  // threshold, from the held bytes of t - 2 and THRESHOLD of t - 1
+  const uint32_t mask = static_cast<uint32_t>((uint64_t{1} << state.size_log2) - 1);
+  state.held_history.emplace_back(cycle_, (state.wptr - state.cause_rptr) & mask);
+  while (state.held_history.size() > 3) state.held_history.pop_front();
+  const auto& oldest = state.held_history.front();
+  const bool reached = oldest.first + 2 == cycle_ && state.threshold_before != 0 &&
+                       oldest.second >= state.threshold_before;
+  state.threshold_before = state.cause_threshold;
+  irq_status_ = (irq_status_ & ~(1u << 3)) | (reached ? 1u << 3 : 0);
+
+  // overflow in t + 3 of a drop in t, error in e + 2 of the response in e
+  while (!state.overflow_cause_due.empty() && state.overflow_cause_due.front() <= cycle_) {
+    irq_status_ |= 1u << 4;
+    state.overflow_cause_due.pop_front();
+  }
+  while (!state.error_cause_due.empty() && state.error_cause_due.front() <= cycle_) {
+    irq_status_ |= 1u << 5;
+    state.error_cause_due.pop_front();
+  }
+}
 
 }  // namespace kq

@@ -112,7 +112,14 @@ struct CaptureState {
   uint64_t overflow_clear = ~uint64_t{0};
   bool overflow_seen = false;
   bool overflow_armed = true;
-  bool ever_enabled = false;
+
+  // interrupt causes, with the register values as the RTL holds them
+  std::deque<uint64_t> overflow_cause_due;
+  std::deque<uint64_t> error_cause_due;
+  std::deque<std::pair<uint64_t, uint32_t>> held_history;  // cycle, held bytes
+  uint32_t cause_rptr = 0;
+  uint32_t cause_threshold = 0;
+  uint32_t threshold_before = 0;
 
   // engine
   bool stopped = false;

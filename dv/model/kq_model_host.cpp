@@ -201,7 +201,7 @@ void Model::apply_write(const PendingWrite& write) {
   } else if ((address & 0xff00) == RegErrlogBase) {
     if (offset == RegLogDrops) log_drops_ = 0;
     if (offset == RegLogSticky) log_sticky_ &= ~(data & 0xffff);
-    if (offset == RegIrqStatus) irq_status_ &= ~(data & 0x3e);
+    if (offset == RegIrqStatus) irq_status_ &= ~(data & 0x36);
     if (offset == RegIrqEnable) irq_enable_ = data & 0x3f;
   } else if ((address & 0xff00) == RegStatsBase) {
     stats_.write(offset, data);
@@ -352,7 +352,6 @@ uint32_t Model::read_register(uint32_t address, bool log_probe, RegResult* resul
         case RegLogSticky:
           return log_sticky_;
         case RegIrqStatus:
-          result->care &= ~capture_irq_unknown();
           return irq_status_ | (held > 0 ? 1u : 0u);
         case RegIrqEnable:
           return irq_enable_;
