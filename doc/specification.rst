@@ -1146,6 +1146,12 @@ samples of ADC cycles up to *E* (section 5.4), and its last raw record carries
 the samples left over. A window ended before its first sample makes no raw
 record. Raw capture enabled by a CTRL write accepted in cycle *C* while a
 window is open starts with the sample of ADC cycle *C* + 1, with its index.
+Raw capture turned off by a CTRL write accepted in cycle *C* takes no sample
+after ADC cycle *C*. A record left open then completes in cycle *C* + 2 with
+the samples it holds and is admitted or dropped like any other record. CTRL
+is locked while a raw record is open (section 9.4.3), so a record cut short
+this way holds the two samples of ADC cycle *C*, its first cycle. Turning the
+stream on again in the same window starts a new record as above.
 
 With integrated capture enabled, every result that a readout input writes
 produces one record in its write cycle. That includes the invalid result of a
@@ -1226,6 +1232,9 @@ STATUS read accepted in *C* returns the state of cycle *C* + 1.
   cycle of its first sample until it completes.
 * Every record admitted before cycle *t* has been written and the B handshake
   of its burst took place before cycle *t*.
+
+While any CTRL enable is set, CTRL, BASE and SIZE are locked in every cycle
+in which STATUS bit 0 is clear. A write to them is judged in cycle *C* + 1.
 
 9.4.4 Drain and errors
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -106,6 +106,8 @@ class RandomTest {
   uint64_t capture_resets_ = 0;
   uint64_t drops_clears_ = 0;
   uint64_t ctrl_writes_ = 0;
+  uint64_t cause_reads_ = 0;
+  uint64_t cause_clears_ = 0;
   uint64_t planted_errors_ = 0;
   uint64_t stop_clears_ = 0;
 };
@@ -512,6 +514,7 @@ void RandomTest::capture_setup() {
   write_reg(RegCapBase + RegCapBaseLo, static_cast<uint32_t>(base));
   write_reg(RegCapBase + RegCapThreshold, static_cast<uint32_t>(pick(1u << size_log2)));
   write_reg(RegCapBase + RegCapCtrl, static_cast<uint32_t>(1 + pick(7)));
+  write_reg(RegErrlogBase + RegIrqEnable, static_cast<uint32_t>(pick(8)) << 3);
   AxiSlave& slave = bench_.capture;
   slave.aw_ready = static_cast<int>(30 + pick(71));
   slave.w_ready = static_cast<int>(30 + pick(71));
@@ -523,9 +526,10 @@ void RandomTest::capture_setup() {
          slave.w_ready, slave.b_valid, consume_percent_);
 }
 
-// Besides freeing the ring, the host reads the engine's registers while it
-// runs and now and then resets it, clears DROPS, adds streams to CTRL or
-// has the slave answer a burst with an error, whose stop it clears later.
+// Besides freeing the ring, the host reads the engine's registers and the
+// interrupt causes while it runs and now and then resets it, clears DROPS or
+// causes, turns streams on or off or has the slave answer a burst with an
+// error, whose stop it clears later.
 void RandomTest::capture_traffic() {
   if (wptr_read_) {
     if (!wptr_read_->done) return;
@@ -554,18 +558,22 @@ void RandomTest::capture_traffic() {
     bench_.lite.write(RegCapBase + RegCapDrops, 0);
     ++drops_clears_;
   } else if (roll < 36) {
-    // Raw streams are only added, because the text leaves open what a
-    // stream turned off in mid-window does with its partial record.
+    // Most changes meet the lock while records are on their way.
     const unsigned ctrl = bench_.model.capture_ctrl();
-    const unsigned value = (ctrl & 3) | static_cast<unsigned>(pick(4)) | (chance(50) ? 4u : 0u);
-    if (value != 0) {
-      bench_.lite.write(RegCapBase + RegCapCtrl, value);
-      ++ctrl_writes_;
-    }
+    unsigned value = static_cast<unsigned>(pick(8));
+    if (value == ctrl) value ^= 1u << pick(2);
+    bench_.lite.write(RegCapBase + RegCapCtrl, value);
+    ++ctrl_writes_;
   } else if (roll < 37 && settled && planted_errors_ < 2) {
     bench_.capture.errors[bench_.capture.bursts_accepted() + 1 + pick(8)] =
         chance(50) ? RespSlverr : RespDecerr;
     ++planted_errors_;
+  } else if (roll >= 40 && roll < 60) {
+    bench_.lite.read(RegErrlogBase + RegIrqStatus);
+    ++cause_reads_;
+  } else if (roll >= 60 && roll < 63) {
+    bench_.lite.write(RegErrlogBase + RegIrqStatus, static_cast<uint32_t>(pick(8)) << 3);
+    ++cause_clears_;
   }
 }
 
@@ -760,13 +768,16 @@ int RandomTest::run() {
   }
   if (capture_) {
     printf("capture traffic: %llu stops with a readout reset, %llu resets, %llu DROPS clears, %llu "
-           "CTRL writes, %llu error responses, %llu stop clears\n",
+           "CTRL writes, %llu error responses, %llu stop clears, %llu IRQ_STATUS reads, %llu cause "
+           "clears\n",
            static_cast<unsigned long long>(double_cuts_),
            static_cast<unsigned long long>(capture_resets_),
            static_cast<unsigned long long>(drops_clears_),
            static_cast<unsigned long long>(ctrl_writes_),
            static_cast<unsigned long long>(planted_errors_),
-           static_cast<unsigned long long>(stop_clears_));
+           static_cast<unsigned long long>(stop_clears_),
+           static_cast<unsigned long long>(cause_reads_),
+           static_cast<unsigned long long>(cause_clears_));
   }
   if (conditioning_) printf("coefficient timing: %s\n", bench_.model.chain_timing().c_str());
   return bench_.failed() ? 1 : 0;

@@ -118,7 +118,20 @@ void Model::capture_begin() {
     const CaptureView& view = state.views.back();
     if (view.draining || (state.ctrl != 0 && !view.idle)) continue;
     if (state.ctrl == 0 && (write.data & 7) != 0) state.overflow_clear = cycle_ + 1;
+    const unsigned before = state.ctrl;
     state.ctrl = write.data & 7;
+
+    // A raw stream turned off takes no sample from C + 1 on, and its open
+    // record completes in C + 2 with the samples it holds.
+    for (int input = 0; input < NumInputs; ++input) {
+      const bool off = ((before >> input) & 1) && !((state.ctrl >> input) & 1);
+      if (!off || state.raw_count[input] == 0) continue;
+      CaptureRecord record = state.raw[input];
+      record.words[0] |= uint64_t{state.raw_count[input]} << 60;
+      capture_emit(static_cast<unsigned>(input), record, cycle_ + 1);
+      state.raw_count[input] = 0;
+      cover("capture_raw_stream_off");
+    }
   }
 }
 
