@@ -136,7 +136,6 @@ void Model::reset_state() {
   log_slot_full_.fill(false);
   log_fifo_.clear();
   log_events_.clear();
-  mem_refusals_.clear();
   log_pointer_ = 0;
   log_moved_ = ~uint64_t{0};
   log_drops_ = 0;

@@ -608,7 +608,6 @@ class Model {
   std::array<bool, NumLogLanes> log_slot_full_{};
   std::deque<LogRecord> log_fifo_;
   std::vector<LogRecord> log_events_;
-  std::deque<LogRecord> mem_refusals_;  // refused beats past the first of a cycle
   unsigned log_pointer_ = 0;
   uint64_t log_moved_ = ~uint64_t{0};  // cycle of the arbiter's last move
   uint32_t log_drops_ = 0;

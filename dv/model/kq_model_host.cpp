@@ -479,13 +479,6 @@ void Model::log_advance() {
     }
   }
   log_events_.clear();
-
-  // The port decides the beats of a burst one by one, so the refusals that
-  // the model learns from one response enter the lane one per cycle.
-  if (!mem_refusals_.empty()) {
-    log_events_.push_back(mem_refusals_.front());
-    mem_refusals_.pop_front();
-  }
 }
 
 std::string Model::log_resolve(uint64_t time, uint32_t info) {
@@ -968,13 +961,7 @@ void Model::log_refusal(uint32_t address, uint64_t from) {
     if (reset == -1) record.alt_code = ErrMemLocked;
   }
   record.lane = SrcHostMem + NumTriggers - 1;
-  bool lane_taken = !mem_refusals_.empty();
-  for (const LogRecord& event : log_events_) lane_taken |= event.lane == record.lane;
-  if (lane_taken) {
-    mem_refusals_.push_back(record);
-  } else {
-    log_events_.push_back(record);
-  }
+  log_events_.push_back(record);
 }
 
 void Model::forget(uint32_t address, unsigned strobe) {
