@@ -77,9 +77,6 @@ module kq_integrator
     end else if (valid) begin
       sum       <= next_sum;
       saturated <= (saturated && !first) || next_saturated;
-    end else if (first) begin
-      sum       <= '0;
-      saturated <= 1'b0;
     end
   end
 

@@ -341,10 +341,12 @@ module kq_ro_demod
   logic                            sample_bad_q;
   logic                            opened_q;
   logic                            first_in;
+  logic                            empty_first;
 
   // A window ended by the readout reset before it opened still yields one
   // result, so its last mark also carries a first mark.
-  assign first_in = reference_marks_q.first || (force_end && !opened_q);
+  assign empty_first = force_end && !opened_q;
+  assign first_in    = reference_marks_q.first || empty_first;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -376,11 +378,27 @@ module kq_ro_demod
     end
   end
 
+  // A window ended before it opened keeps its result bit and tag apart, so
+  // that its first mark, which can come a few cycles after the last sample of
+  // the window before, leaves the settings of that window alone.
+  logic [ResultBitWidth-1:0] empty_bit_q;
+  logic [      TagWidth-1:0] empty_tag_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sample_settings_q <= '0;
-    end else if (first_in) begin
+    end else if (reference_marks_q.first) begin
       sample_settings_q <= settings_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      empty_bit_q <= '0;
+      empty_tag_q <= '0;
+    end else if (empty_first) begin
+      empty_bit_q <= settings_q.result_bit;
+      empty_tag_q <= settings_q.tag;
     end
   end
 
@@ -555,7 +573,7 @@ module kq_ro_demod
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tail_settings_q <= '0;
-    end else if (marks_q[3].first) begin
+    end else if (marks_q[3].first && marks_q[3].valid) begin
       tail_settings_q <= '{
           charge: sample_settings_q.charge,
           out_shift: sample_settings_q.out_shift,
@@ -571,11 +589,18 @@ module kq_ro_demod
   // ===========================================================================
 
   // The integrators idle in charge sensing and still hold the sums of an
-  // earlier window, so a charge-sensing result carries zero sums.
+  // earlier window, so a charge-sensing result carries zero sums. So does the
+  // result of a window ended before it opened, whose first mark carries no
+  // sample. The integrators then keep the sums of the window before, whose
+  // result may still be on its way to this stage.
 
   logic invalid_7;
+  logic empty_7;
+  logic no_sums_7;
 
   assign invalid_7 = invalid_q[7] || (!tail_settings_q.charge && out_of_range);
+  assign empty_7   = marks_q[7].first && !marks_q[7].valid;
+  assign no_sums_7 = tail_settings_q.charge || empty_7;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -589,12 +614,12 @@ module kq_ro_demod
     end else begin
       result.valid <= marks_q[7].last;
       if (marks_q[7].last) begin
-        result.result_bit <= tail_settings_q.result_bit;
-        result.tag        <= tail_settings_q.tag;
+        result.result_bit <= empty_7 ? empty_bit_q : tail_settings_q.result_bit;
+        result.tag        <= empty_7 ? empty_tag_q : tail_settings_q.tag;
         result.invalid    <= invalid_7;
         result.value      <= !invalid_7 && (tail_settings_q.charge ? blip : outcome);
-        result.sum_i      <= tail_settings_q.charge ? '0 : sum_i;
-        result.sum_q      <= tail_settings_q.charge ? '0 : sum_q;
+        result.sum_i      <= no_sums_7 ? '0 : sum_i;
+        result.sum_q      <= no_sums_7 ? '0 : sum_q;
       end
     end
   end
