@@ -125,8 +125,30 @@ log records with the model, and fails on any assertion of the bound checkers.
      - Host-update mode entered in each cycle from eight cycles before an
        RDO's start to two after it and around the end of its window, and
        RO_DELAY written at the edges of the window's lock.
-   * - ``top_random``, ``top_random_ro``
-     - Random programs on eight channels with host traffic, and with readout.
+   * - ``top_cap_stream``
+     - A raw stream turned off around the first sample of a window (no record,
+       a record of two samples, then the lock), turned on at the first sample
+       and in the last cycles of a window, and turned off between two records
+       of a window while a full ring drops every record, the short record
+       counted as a drop.
+   * - ``top_cap_window_edges``
+     - Raw and integrated records of windows that a stop or a readout reset
+       ends in the cycles around their first and their last cycle, and of an
+       RDO that starts right after a window closes and is ended by a readout
+       reset before it opens, while the result of that window is still in
+       the result pipeline.
+   * - ``top_random``, ``top_random_ro``, ``top_random_cond``,
+       ``top_random_cap``
+     - Random programs on eight channels with host traffic, with readout,
+       with conditioning coefficients, and with readout and capture. The
+       capture runs read and clear the interrupt causes, enable them on
+       ``irq_o`` and turn raw streams on and off.
+   * - ``top_random_ro_edges``, ``top_random_ro_log_full``,
+       ``top_random_cap_edges``
+     - Further seeds of ``random_ro`` (30, which reads LOG_STATUS in the cycle
+       a trigger glitch record is moved into the log FIFO, and 158, a known
+       issue in which a refused memory access meets a full log FIFO) and of
+       ``random_cap`` (22, 34 and 39).
    * - ``sw_header``
      - The register header against the register map.
 
@@ -341,7 +363,8 @@ answered with SLVERR, so that point is marked as known.
 ----------------------
 
 The groups of testbench counters are listed below with the result of the
-same run.
+same run. The counter ``capture_raw_stream_off`` was added after that run and
+has not been through ``make coverage``. ``top_cap_stream`` hits it.
 
 .. list-table::
    :header-rows: 1
@@ -372,8 +395,9 @@ same run.
      - Deadline corners, frequency change on a wrap, glitch one cycle short,
        full scale and out-of-range in a window, conditional after a swap,
        both window kinds, stops, readout, capture and full resets in flight,
-       conditioned RF and DC pulses.
-     - 18
+       a raw stream turned off under an open record, conditioned RF and DC
+       pulses.
+     - 19
      - none
 
 5 Corner cases

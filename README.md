@@ -318,21 +318,30 @@ full netlist count as failed when they cannot run.
   writes, whose event cycle it can only bound. Those may pass other records
   within the oldest eight. A memory write that meets other accesses in the
   memory port is judged by its response.
-* Three random seeds outside the test list fail. `random_ro` seed 30: a
-  trigger glitch record reaches the log FIFO one cycle later than the
-  specification gives, so a LOG_STATUS read in that cycle returns one record
-  fewer (the record itself is right). `random_cap` seeds 22 and 34: the RTL
-  writes a two-sample raw capture record that the model does not expect, and
-  it is not known yet which side is wrong. `random_cap` seed 39: the model
-  places the MEM_LOCKED records of several refused beats of one burst in one
-  cycle and counts drops that the RTL does not make.
+* The model learns that a memory access was refused only from its response,
+  some cycles after the memory port decided it and logged MEM_LOCKED. When
+  the log FIFO is full or other lanes wait, the RTL and the model can then
+  fill the FIFO from different lanes and drop different records. For the same
+  reason the model places the records of several refused beats of one burst
+  in its lane in one cycle and counts every one after the first as dropped,
+  while the RTL may keep some of them. A LOG_STATUS, LOG_INFO or LOG_DROPS
+  read after such an access can then differ from the model. `random_ro` seed
+  158 fails this way, with LOG_STATUS 16 on the RTL and 15 in the model, and
+  is listed in `dv/tests/known_issues.list` (`top_random_ro_log_full`).
+* The failures once listed for `random_cap` seeds 22, 34 and 39 were not
+  reproduced on this release, which passes all three before and after the
+  changes that came with them, so their cause was not confirmed. A raw
+  stream turned off while a record is open, which the specification now
+  covers, gives exactly the two-sample record described for seeds 22 and 34,
+  but the random test of that time never turned a stream off.
+* The capture interrupt causes and a raw stream turned off in mid-window are
+  checked by `top_cap_stream` and `random_cap` only. Their cover point
+  `capture_raw_stream_off` and the tests added with them have not been
+  through `make coverage`, so the coverage figures above are from before.
 * The specification does not give the cycle from which an RDO that starts in
   cycle *S* uses a readout NCO frequency, rotation, threshold, shift, weight
   base or charge set written two or three cycles before *S*. The model applies
   such a write in cycle *C* + 3 and no test covers the edge.
-* The capture interrupt causes are not compared by the top-level model, and
-  the effect of turning a raw stream off in the middle of a window is not
-  specified, so the random capture test only turns streams on.
 * A multi-line AXI4 write to the envelope memory or the descriptor table that
   meets the lock of a START is judged line by line: the lines that reached the
   copies before the lock keep their new contents while the response is
