@@ -1190,7 +1190,9 @@ cycle *t* + 2. The first drop after capture was enabled or DROPS was cleared
 is logged (``CAPTURE_OVERFLOW``) with time *t* + 1. A DROPS write or a CTRL
 write that sets an enable while none was set, accepted in cycle *C*, clears
 bit 2 in cycle *C* + 2, unless a record that completes in cycle *C* is
-dropped. The readout never waits for capture.
+dropped. A record that completes in cycle *C* is already after the write, so
+its drop is logged even when an earlier drop was. The readout never waits
+for capture.
 
 * The engine accepts records: no drain is in progress, the engine is not
   stopped, and a drain did not end in cycle *t* - 1. A capture reset accepted

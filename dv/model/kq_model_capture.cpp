@@ -88,18 +88,32 @@ void Model::capture_begin() {
 
   // A DROPS write or an enable from none, accepted in C, clears the
   // overflow bit in C + 2, ahead of the drops that show in that cycle.
+  bool drops_clear = false;
   for (const PendingWrite& write : pending_writes_) {
     if (write.effect_cycle == cycle_ + 1 && write.address == RegCapBase + RegCapDrops &&
         write.strobe == 0xf && !capture_view(cycle_ - 1).draining) {
       state.drops = 0;
       state.overflow_seen = false;
-      state.overflow_armed = true;
+      drops_clear = true;
     }
   }
-  if (state.overflow_clear == cycle_) {
-    state.overflow_seen = false;
-    state.overflow_armed = true;
+  if (state.overflow_clear == cycle_) state.overflow_seen = false;
+
+  // The first drop after a clear is logged. The clear reaches its register
+  // in C + 1, where it meets the drops of records that complete in C, so the
+  // log is decided for cycle x = t + 1 of a drop in t, one cycle late.
+  const uint64_t decided = cycle_ - 1;
+  bool dropped = false;
+  while (!state.drop_cycles.empty() && state.drop_cycles.front() + 1 <= decided) {
+    dropped |= state.drop_cycles.front() + 1 == decided;
+    state.drop_cycles.pop_front();
   }
+  const bool rearmed = drops_clear || state.enable_rise == decided;
+  const bool seen = state.overflow_logged && !rearmed;
+  if (dropped && !seen) {
+    log_event(SrcCapture, ErrCaptureOverflow, 0, time_at(decided), time_at(decided));
+  }
+  state.overflow_logged = seen || dropped;
   while (!state.drops_shown.empty() && state.drops_shown.front() <= cycle_) {
     if (state.drops != 0xffffffffu) ++state.drops;
     state.overflow_seen = true;
@@ -117,7 +131,10 @@ void Model::capture_begin() {
     }
     const CaptureView& view = state.views.back();
     if (view.draining || (state.ctrl != 0 && !view.idle)) continue;
-    if (state.ctrl == 0 && (write.data & 7) != 0) state.overflow_clear = cycle_ + 1;
+    if (state.ctrl == 0 && (write.data & 7) != 0) {
+      state.overflow_clear = cycle_ + 1;
+      state.enable_rise = cycle_;
+    }
     const unsigned before = state.ctrl;
     state.ctrl = write.data & 7;
 
@@ -185,11 +202,7 @@ void Model::capture_admit() {
       ++state.totals.dropped;
       state.drops_shown.push_back(cycle_ + 2);
       state.overflow_cause_due.push_back(cycle_ + 3);
-      // first drop, logged with time t + 1
-      if (state.overflow_armed) {
-        state.overflow_armed = false;
-        log_event(SrcCapture, ErrCaptureOverflow, 0, time_at(cycle_ + 1), time_at(cycle_ + 1));
-      }
+      state.drop_cycles.push_back(cycle_);
       continue;
     }
 

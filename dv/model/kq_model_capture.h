@@ -111,7 +111,9 @@ struct CaptureState {
   std::deque<uint64_t> drops_shown;  // cycles from which each drop shows
   uint64_t overflow_clear = ~uint64_t{0};
   bool overflow_seen = false;
-  bool overflow_armed = true;
+  bool overflow_logged = false;            // a drop was logged since the last clear
+  std::deque<uint64_t> drop_cycles;        // cycles of drops not yet decided for the log
+  uint64_t enable_rise = ~uint64_t{0};     // cycle an enable from none reached CTRL
 
   // interrupt causes, with the register values as the RTL holds them
   std::deque<uint64_t> overflow_cause_due;
