@@ -282,6 +282,9 @@ Bit    Cause               Set when
 5      capture error       capture stopped on a write error
 =====  ==================  ======================================================
 
+The cycles in which causes 3 to 5 are set and cleared are given in section
+9.4.5 of the specification.
+
 3.5 Envelope (0x0400)
 ---------------------
 
