@@ -572,6 +572,14 @@ void Model::capture_causes() {
   state.threshold_before = state.cause_threshold;
   irq_status_ = (irq_status_ & ~(1u << 3)) | (reached ? 1u << 3 : 0);
 
+  // An IRQ_STATUS write reaches the error log in C + 1 and clears causes 4
+  // and 5 from C + 2, where a cause set in that cycle stays set.
+  for (const PendingWrite& write : pending_writes_) {
+    if (write.effect_cycle == cycle_ + 1 && write.address == RegErrlogBase + RegIrqStatus) {
+      irq_status_ &= ~(write.data & 0x30u);
+    }
+  }
+
   // overflow in t + 3 of a drop in t, error in e + 2 of the response in e
   while (!state.overflow_cause_due.empty() && state.overflow_cause_due.front() <= cycle_) {
     irq_status_ |= 1u << 4;

@@ -201,7 +201,7 @@ void Model::apply_write(const PendingWrite& write) {
   } else if ((address & 0xff00) == RegErrlogBase) {
     if (offset == RegLogDrops) log_drops_ = 0;
     if (offset == RegLogSticky) log_sticky_ &= ~(data & 0xffff);
-    if (offset == RegIrqStatus) irq_status_ &= ~(data & 0x36);
+    if (offset == RegIrqStatus) irq_status_ &= ~(data & 0x06);
     if (offset == RegIrqEnable) irq_enable_ = data & 0x3f;
   } else if ((address & 0xff00) == RegStatsBase) {
     stats_.write(offset, data);
