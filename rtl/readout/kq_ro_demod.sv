@@ -536,10 +536,10 @@ module kq_ro_demod
   // Marks, stages 2 to 7
   // ===========================================================================
 
-  // A stage uses the settings of the window whose first mark it has seen.
-  // Stage 1 takes them in cycle O and keeps them until the next window's
-  // first mark, no earlier than W+5. The tail copy is taken as the first mark
-  // enters stage 4 and serves stages 5 to 8.
+  // A stage uses the settings of the window whose first sample it has seen.
+  // Stage 1 takes them in cycle O and keeps them until the first sample of
+  // the next window, no earlier than W+5. The tail copy is taken as that
+  // sample enters stage 4 and serves stages 5 to 8.
   logic bad_seen_q;
   logic bad_so_far;
 
