@@ -458,3 +458,19 @@ are listed below.
        result per cycle across the drain end), ``capture_exact``, the rule
        checker of ``kq_capture`` and the ``kq_cap_admit`` proof. No
        top-level test places a capture reset with RPTR off zero yet.
+   * - RTL-19
+     - A readout reset that ended a window before it opened gave that window
+       a first mark without a sample, a few cycles after the last sample of
+       the window before. The integrators cleared their sums on it and the
+       stage 1 and tail settings moved on, while the result of the window
+       before was still in the result pipeline. That result then carried zero
+       sums into the statistics and its capture record, and with the reset one
+       to three cycles after its last sample, the other RDO's bit and tag.
+     - high
+     - The integrators clear and the settings move on only with a first
+       sample. The result of a window ended before it opened takes zero sums
+       and its own bit and tag from a register of its own.
+     - ``top_cap_window_edges`` (a reset in every cycle before such a window
+       opens, right after the window before), ``readout_end``,
+       ``readout_exact``, ``top_random_ro`` seed 142 of a run of seeds 100 to
+       163
