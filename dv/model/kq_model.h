@@ -158,6 +158,11 @@ class Model {
   void set_trace(bool trace) { trace_ = trace; }
   void set_covering(bool covering) { covering_ = covering; }
   size_t log_count() const { return log_fifo_.size() - pending_pops_; }
+  // records a read sees, without the one the arbiter moves in this cycle
+  size_t log_held() const {
+    const size_t count = log_count();
+    return log_moved_ == cycle_ && count > 0 ? count - 1 : count;
+  }
   uint64_t cycle_at_time(uint64_t time) const;
   std::string describe(int channel) const;
 
@@ -528,7 +533,7 @@ class Model {
   void capture_stop(const std::string& why);
   bool capture_write(uint32_t address, uint32_t data, RegResult* result);
   uint32_t capture_read(uint32_t address, RegResult* result);
-  unsigned capture_irq_unknown() const;
+  void capture_causes();
 
   // ---------------------------------------------------------------------------
   // Data
@@ -604,6 +609,7 @@ class Model {
   std::deque<LogRecord> log_fifo_;
   std::vector<LogRecord> log_events_;
   unsigned log_pointer_ = 0;
+  uint64_t log_moved_ = ~uint64_t{0};  // cycle of the arbiter's last move
   uint32_t log_drops_ = 0;
   unsigned log_sticky_ = 0;
   size_t pending_pops_ = 0;
