@@ -113,6 +113,22 @@ module kq_decode_chk
   assert property (valid && (instr.op == OP_SYNC || instr.op == OP_BAR) |-> instr.duration == '0)
   else $error("kq_decode_chk: SYNC or BAR with a duration");
 
+  a_legal_opcode :
+  assert property (valid && !instr.halt |-> instr.op inside {OP_STA, OP_STF, OP_STP, OP_STAP,
+                                                               OP_RDO, OP_WAIT, OP_SYNC, OP_BAR,
+                                                               OP_END})
+  else $error("kq_decode_chk: legal instruction with opcode %0h", instr.op);
+
+  a_timed_duration :
+  assert property (valid && !instr.halt && !(instr.op inside {OP_SYNC, OP_BAR}) |->
+      instr.duration != '0)
+  else $error("kq_decode_chk: legal instruction with a zero duration");
+
+  a_end_duration :
+  assert property (valid && !instr.halt && instr.op == OP_END |->
+      instr.duration >= DurationWidth'(LSwap))
+  else $error("kq_decode_chk: legal END shorter than L_SWAP");
+
 endmodule
 
 bind kq_decode kq_decode_chk u_kq_decode_chk (
