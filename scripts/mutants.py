@@ -20,7 +20,9 @@ from run_tests import printed_something, read_tests, run_command  # noqa: E402
 
 TABLE = "dv/mutants/mutants.tsv"
 TESTS = "dv/tests/tests.list"
+PROOFS = Path("dv/mutants")
 WORK = Path("build/mutants")
+PROOF_TIMEOUT = 1800
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "kind", "status", "context"]
 COPIED = ["rtl", "dv", "scripts"]
 BUILD_FAILED = 3
@@ -368,6 +370,15 @@ def locate(row, root=Path(".")):
     return number, None
 
 
+def plant(row, copy, number):
+    """Apply the row's fault to its line in the copy."""
+    target = copy / row["file"]
+    lines = target.read_text().split("\n")
+    lines[number - 1] = re.sub(loose_pattern(row["old"]), lambda _: row["new"],
+                               lines[number - 1], count=1)
+    target.write_text("\n".join(lines))
+
+
 def mutate_and_test(row, work):
     """Return (verdict, note) of one row, run in its own copy of the tree."""
     copy = work / row["id"]
@@ -377,11 +388,7 @@ def mutate_and_test(row, work):
         shutil.rmtree(copy, ignore_errors=True)
         return "GONE", reason
     note = f"now line {number}" if number != int(row["line"]) else ""
-    target = copy / row["file"]
-    lines = target.read_text().split("\n")
-    lines[number - 1] = re.sub(loose_pattern(row["old"]), lambda _: row["new"],
-                               lines[number - 1], count=1)
-    target.write_text("\n".join(lines))
+    plant(row, copy, number)
 
     # A wall-clock time-out says nothing about the fault, so it is no kill. The
     # bench's own cycle watchdog ends with a failure and does count.
@@ -390,6 +397,37 @@ def mutate_and_test(row, work):
         shutil.rmtree(copy, ignore_errors=True)
         return "KILLED", note
     return {"pass": "SURVIVED", "timeout": "TIMEOUT"}.get(result, "NOBUILD"), note
+
+
+def proof_script(row):
+    return PROOFS / f"{row['id']}.eqy"
+
+
+def prove_row(row, work):
+    """Return (verdict, note, seconds) of a waived row with an eqy script.
+
+    The copy holds the unmodified file under gold/ and the faulty one in its
+    place, and the script compares the two. Only a pass of eqy proves the row.
+    """
+    started = time.monotonic()
+    copy = work / row["id"]
+    make_copy(copy)
+    number, reason = locate(row, copy)
+    if number is None:
+        shutil.rmtree(copy, ignore_errors=True)
+        return "GONE", reason, time.monotonic() - started
+    gold = copy / "gold" / row["file"]
+    gold.parent.mkdir(parents=True, exist_ok=True)
+    shutil.copy2(copy / row["file"], gold)
+    plant(row, copy, number)
+    log_path = work / f"{row['id']}.log"
+    status, _ = run_command(f"eqy -f {proof_script(row)} -d eqy", PROOF_TIMEOUT, log_path,
+                            cwd=copy)
+    if status == 0 and (copy / "eqy" / "PASS").is_file():
+        shutil.rmtree(copy, ignore_errors=True)
+        return "PROVED", "", time.monotonic() - started
+    note = "time-out" if status is None else f"see {log_path}"
+    return "UNPROVED", note, time.monotonic() - started
 
 
 def where(args):
@@ -447,11 +485,14 @@ def run(args):
     args.work.mkdir(parents=True, exist_ok=True)
     passed = failed = 0
     active = []
+    proved = []
     for row in rows:
         if args.ids and row["id"] not in args.ids:
             continue
         status = (row["status"] or "").strip()
-        if status.startswith("waived:"):
+        if status.startswith("waived:") and proof_script(row).is_file():
+            proved.append(row)
+        elif status.startswith("waived:"):
             print(f"WAIVED {row['id']} ({status[len('waived:'):].strip()})")
         elif status.startswith("left:"):
             print(f"LEFT {row['id']} ({status[len('left:'):].strip()})")
@@ -493,6 +534,9 @@ def run(args):
 
     held = {test: [] for test in tests}
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        # An equivalence proof stands in for the test of a waived row.
+        proofs = {pool.submit(prove_row, row, args.work): row for row in proved}
+
         jobs = {}
         for _, _, test, row in work:
             if row is None:
@@ -523,6 +567,17 @@ def run(args):
                     passed += 1
                 else:
                     failed += 1
+
+        for job in as_completed(proofs):
+            row = proofs[job]
+            verdict, note, seconds = job.result()
+            details = [row["unit"], row["kind"], "eqy", f"{seconds:.0f} s"]
+            print(f"{verdict} {row['id']} ({', '.join(details + ([note] if note else []))})",
+                  flush=True)
+            if verdict == "PROVED":
+                passed += 1
+            else:
+                failed += 1
 
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
