@@ -194,6 +194,31 @@ The proofs are listed below with their last result.
        the bank select is written only while idle and disarmed.
      - unbounded
      - PASS
+   * - ``kq_fetch_supply``
+     - While the channel stays busy, decode offers a word in every cycle from
+       2 cycles after a swap restart and from 6 cycles after the prime of a
+       START until a halting word is taken. A word without the halt flag has
+       a known opcode, a nonzero duration where it has one and an END of at
+       least L_SWAP cycles.
+     - Package sizes, any bank contents and descriptors. Memory port and bank
+       select as for ``kq_prog_fetch``. A START restarts an idle channel and
+       a swap restart comes from a busy one.
+     - unbounded (k-induction, 10)
+     - PASS
+   * - ``kq_issue_queue``
+     - The instruction queue is never empty when the issue engine takes a
+       decision.
+     - Package sizes. Decode behaves as ``kq_fetch_supply`` proves, and the
+       time base primes an idle channel only and sends one go per prime, no
+       earlier than 7 cycles after it.
+     - unbounded
+     - PASS
+   * - ``kq_host_regs``
+     - No AXI4-Lite read is answered with SLVERR.
+     - Free AXI4-Lite inputs and free target answers, a refused read
+       included.
+     - unbounded
+     - PASS
    * - ``kq_rdo_arb``
      - The lowest announcer of a bit owns it and no other channel does. An
        accepted window has the lowest announcer of its input and of its bit,
@@ -246,6 +271,15 @@ whose B ignores the line operations still in flight. The marker exists only
 in the proof, so the bound checker asks for a weaker rule in simulation: an
 OKAY B needs some line write answered after the WLAST of its burst.
 
+The queue proof is split in two. ``kq_fetch_supply`` proves the word supply
+of fetch and decode, and ``kq_issue_queue`` takes it as the behaviour of its
+instruction port, so the two hold together only while both environments
+hold. The time base rule that go comes no earlier than 7 cycles after the
+prime and once per prime is assumed and not proved. The bound checker of the
+issue engine asserts that the queue is not empty at a decision in every
+simulation, and the decode checker asserts the legality part of
+``kq_fetch_supply``.
+
 The barrier proof fails on this RTL. A channel that arrives in the cycle in
 which it halts completes its group, so every member gets a release and a
 member failure in the same cycle. The issue engine never arrives while it
@@ -290,13 +324,12 @@ full run.
      - none
    * - ``kq_cover_ch_regs``
      - Every halt class, and a channel stop while busy.
-     - 11
-     - ``c_halt_queue_underrun``
-       (known)
+     - 10
+     - none
    * - ``kq_cover_errlog``
      - Every error code pushed into the log.
-     - 29
-     - ``c_queue_underrun`` (known)
+     - 28
+     - none
    * - ``kq_cover_cond``
      - RF and DC samples in the quadrature correction, FIR, IIR, saturation
        and skew stages.
@@ -308,11 +341,11 @@ full run.
      - 4
      - none
    * - ``kq_cover_top``
-     - OKAY, SLVERR and DECERR on B and R of the register and memory ports
-       and on B of the capture master, and W valid without ready on the
-       capture master.
-     - 16
-     - ``c_axil_r_slverr`` (known)
+     - OKAY, SLVERR and DECERR on B of the register port, on B and R of the
+       memory port and on B of the capture master, OKAY and DECERR on R of
+       the register port, and W valid without ready on the capture master.
+     - 15
+     - none
    * - ``kq_cover_capture``
      - A capture reset while capture is busy.
      - 1
@@ -334,8 +367,11 @@ A full run of ``make coverage`` with 94 tests reached 96.6 % of lines and
 97.6 % of branches. Condition 3 on STF, STP and STAP and a swap that becomes
 ready in a skipped conditional were not hit in that run, and the third run of
 ``top_halt_field`` and the test ``top_swap_skip`` were added for them. A
-coverage run of those two tests hit all four points. No register read is
-answered with SLVERR, so that point is marked as known.
+coverage run of those two tests hit all four points. The counts above were
+reduced by the points of a QUEUE_UNDERRUN halt and of a register read with
+SLVERR, which the ``kq_issue_queue`` and ``kq_host_regs`` proofs show cannot
+occur, so the table no longer lists those points. No full coverage run has
+been made since.
 
 4.2 Testbench counters
 ----------------------
@@ -358,16 +394,17 @@ same run.
      - none
    * - ``halt_``
      - Every halt code.
-     - 10
-     - ``halt_queue_underrun`` (known)
+     - 9
+     - none
    * - ``log_``
      - Every error code entering the log FIFO.
-     - 28
-     - ``log_queue_underrun`` (known)
+     - 27
+     - none
    * - ``axil_``, ``axi_``
-     - Every response code on B and R of the register and memory ports.
-     - 12
-     - ``axil_read_slverr`` (known)
+     - Every response code on B and R of the register and memory ports,
+       except SLVERR on R of the register port.
+     - 11
+     - none
    * - other
      - Deadline corners, frequency change on a wrap, glitch one cycle short,
        full scale and out-of-range in a window, conditional after a swap,
@@ -411,10 +448,11 @@ The cover statement of a swap counts a swap that becomes ready while a
 skipped conditional waits, and the counter counts a conditional that waits
 for its start as the first instruction after a swap.
 
-A QUEUE_UNDERRUN halt cannot be reached from the ports, because fetch
-delivers one instruction per cycle ahead of issue and the shortest END
-(L_SWAP) covers the fetch restart. Its points are marked as known in the
-list, so they are reported but do not fail the run.
+The instruction queue never runs empty at a decision, because fetch
+delivers one instruction per cycle ahead of issue and L_START and the
+shortest END (L_SWAP) cover the fetch restart. The ``kq_fetch_supply`` and
+``kq_issue_queue`` proofs show this together, so the issue engine has no
+underrun halt and the code QUEUE_UNDERRUN is never used.
 
 6 Mutants
 =========
@@ -439,9 +477,7 @@ so one draw can span several units, and ``--kind`` keeps only the lines and
 faults of one kind.
 
 The operators are listed below. The kind of a row is that of its operator,
-except for ``nco_01``, ``readout_04`` and ``filter_03``. These apply a
-decision operator to a datapath line (a phase select, a saturation flag and a
-range check) and are counted as datapath.
+whatever the drawn line computes.
 
 .. list-table::
    :header-rows: 1
@@ -536,8 +572,17 @@ Every verdict other than ``KILLED`` fails the run. They are listed below.
        ``old``.
    * - ``UNTESTED``
      - The test fails without the fault.
+   * - ``PROVED``
+     - A waived row with an ``eqy`` script in ``dv/mutants`` (named after the
+       row) was proved equivalent to the unmodified unit.
+   * - ``UNPROVED``
+     - That proof failed, ended undecided or reached its time limit.
    * - ``BADROW``, ``NOTEST``
      - A field of the row is malformed, or its test is not listed.
+
+A waived row with an ``eqy`` script is run as a proof instead of a test. Its
+copy holds the unmodified file under ``gold/`` beside the faulty one, and
+the script compares the two from the copy's root.
 
 A code line that occurs several times in a file (for example
 ``if (!rst_n) begin``) is only found at its recorded number. If the file
@@ -547,8 +592,8 @@ fault is applied to that copy without a warning.
 6.3 Results
 -----------
 
-The last run of ``make mutants`` is summarized below per unit. A live row is
-an active or a waived row.
+The rows and their last verdicts are summarized below per unit. A live row is
+an active or a waived row, and its kind is that of its operator.
 
 .. list-table::
    :header-rows: 1
@@ -573,17 +618,17 @@ an active or a waived row.
      - 0
      - 2
    * - nco
-     - 1
-     - 1
      - 2
+     - 1
+     - 3
      - 0
      - 0
    * - env
      - 1
-     - 2
-     - 2
+     - 3
+     - 3
      - 1
-     - 0
+     - 1
    * - cond
      - 2
      - 0
@@ -592,19 +637,19 @@ an active or a waived row.
      - 0
    * - periph
      - 2
-     - 0
-     - 2
+     - 3
+     - 5
      - 0
      - 0
    * - readout
-     - 3
+     - 4
      - 5
-     - 7
+     - 8
      - 1
      - 2
    * - filter
-     - 2
-     - 2
+     - 3
+     - 1
      - 4
      - 0
      - 0
@@ -633,23 +678,37 @@ an active or a waived row.
      - 0
      - 0
    * - Total
-     - 18
-     - 18
-     - 34
+     - 21
+     - 21
+     - 40
      - 2
-     - 6
+     - 7
 
-Every one of the 34 active rows was killed. Two rows are waived, each with
-its reason in the table. ``env_01`` is held equivalent by reasoning on the
-reset state of the descriptor table, and no ``eqy`` proof was run for it.
-``readout_01`` only changes the sums of a shot that is already invalid. The
-six rows left are four whose lines are gone and two (``readout_08`` and
-``readout_09``) that widen a cast and stop Verilator ``-Wall`` on the width
-truncation.
+Every one of the 40 active rows was killed. 34 of them were killed in the
+last full run of ``make mutants``. The seven rows drawn since (``periph_03``
+to ``periph_05``, ``env_04``, ``env_05``, ``nco_03`` and ``readout_11``) and
+the three rows whose files changed afterwards (``issue_02``, ``issue_05`` and
+``host_02``) were run alone with ``mutants.py run``. ``readout_11`` survived
+its first run, and ``readout_exact`` was given a corner in which SI stays at
+its maximum while every odd sample is negative and carries a rounding bit.
+``env_05`` narrows a cast that Verilator ``-Wall`` rejects, so it is left.
 
-With ``MUTANT_JOBS=2`` and fresh test-runner logs for all 13 tests, the run
-took 17 min 30 s on the 8-core machine at a load average between 27 and 32
-from other work, and used 36 min of processor time. Most of a row's time is
-the Verilator build of its bench. The unmodified runs of the 13 tests, needed
-when no fresh log is at hand, took another 9 min 36 s under the same
-conditions.
+Two rows are waived, each with its reason in the table. ``env_01`` is held
+equivalent by reasoning on the reset state of the descriptor table. Its
+``eqy`` script ``dv/mutants/env_01.eqy`` starts both designs with a reset
+cycle, keeps the descriptor entries and the read flag out of the matched
+points and puts the descriptor outputs and the host read data in one
+partition. The proof of that partition has not closed: at induction depth 2
+the induction step found a counterexample, and two runs at depth 4 ended with
+an error while the machine's memory was full. So ``mutants.py run`` reports
+``env_01`` as ``UNPROVED`` and fails. ``readout_01`` only changes the sums of
+a shot that is already invalid. The seven rows left are four whose lines are
+gone and three (``readout_08``, ``readout_09`` and ``env_05``) whose faults
+stop Verilator ``-Wall``.
+
+With ``MUTANT_JOBS=2`` and fresh test-runner logs for all 13 tests, the last
+full run took 17 min 30 s on the 8-core machine at a load average between 27
+and 32 from other work, and used 36 min of processor time. Most of a row's
+time is the Verilator build of its bench. The unmodified runs of the 13
+tests, needed when no fresh log is at hand, took another 9 min 36 s under
+the same conditions.

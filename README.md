@@ -98,7 +98,8 @@ each and a closing line `N passed, N failed`:
 * `make formal`: every SymbiYosys proof in `dv/formal`, on half the cores
   (`FORMAL_JOBS` sets the number).
 * `make mutants`: every active row of the mutant table, `MUTANT_JOBS` rows
-  at once (all cores by default).
+  at once (all cores by default), and the `eqy` proof of every waived row
+  that has one.
 
 The physical targets use the OpenROAD flow scripts for ASAP7 and are not part
 of `make ci`. They are listed below.
@@ -135,9 +136,9 @@ Each figure below names the make target and test that measured it.
 | IIR against SciPy `lfilter` on the same codes, time constants 64 and 2^20 samples | worst 0.503 LSB | 0.53125 LSB, the specification's tolerance | `make test` (`condchain_scipy`) |
 | DAC stream of a DC pulse against SciPy `lfilter` | worst 0.5006 LSB | 0.53125 LSB | `make test` (`top_dac_lfilter`) |
 | Line and branch coverage of the shipped RTL, with no exclusions | 97.1 % of 1,551 line points, 97.5 % of 1,510 branch points | 90 % each | `make coverage` |
-| Cover points of the test plan (SVA cover statements and testbench counters) | 202 of 208 hit, the other 6 listed as unreachable | every point | `make coverage` |
-| Proofs | 17 of 17 runs pass: 10 proofs (7 unbounded, the memory port bounded at 22, 18 and 18 cycles) and 7 cover runs that reach the proved states | all | `make formal` |
-| Mutants killed | 34 of 34 active rows, 2 rows waived, 6 rows left, 18 control and 18 datapath among the 36 live rows | every active row, at most 2 waived, half of the rows in control logic | `make mutants` |
+| Cover points of the test plan (SVA cover statements and testbench counters) | 202 of 208 hit. The other 6 (a QUEUE_UNDERRUN halt or record and a register read with SLVERR) were since replaced by proofs and removed, and the coverage run has not been repeated | every point | `make coverage` |
+| Proofs | 22 of 23 runs pass: 12 of 13 proofs (9 unbounded, the memory port bounded at 22, 18 and 18 cycles) and 10 cover runs that reach the proved states. `kq_barrier` reached the 900 s limit of `make formal` undecided on a machine at a load average near 35, and passed when run alone (166 s of processor time) | all | `make formal` with `FORMAL_JOBS=2` |
+| Mutants killed | 40 of 40 active rows (34 in the last full run, the 6 rows added since and 3 rows whose files changed run alone), 2 rows waived, the `eqy` proof of `env_01` not closed, 7 rows left, 21 control and 21 datapath by operator among the 42 live rows | every active row, at most 2 waived, half of the rows in control logic | `make mutants`, `mutants.py run` for single rows |
 
 ## Physical design
 
@@ -299,20 +300,27 @@ full netlist count as failed when they cannot run.
   update-mode state of the inputs, the error-code priority and the ownership
   decodes. Before placement their worst slack is +1258.2 ps (`make synth`),
   but no channel or top-level unit with these paths has been placed.
-* Rows `env_01` and `readout_01` of the mutant table are waived: the first as
-  equivalent by reasoning only (no `eqy` proof was made), the second because
-  it only changes the sums of a shot that is already invalid. Three rows
-  (`nco_01`, `readout_04` and `filter_03`) apply a decision operator to a
-  datapath line and are counted as datapath. Counted by operator, the 36 live
-  rows would split 21 control and 15 datapath.
+* Rows `env_01` and `readout_01` of the mutant table are waived: the first
+  as equivalent, the second because it only changes the sums of a shot that
+  is already invalid. The `eqy` script of `env_01` has not closed its
+  proof, so `make mutants` reports the row as `UNPROVED` and fails. The
+  partition that holds the descriptor outputs and the host read data gave an
+  induction counterexample at depth 2, and two runs at depth 4 ended with an
+  error while the machine's memory was full.
+* The proof that the issue queue is never empty at a decision assumes that
+  the time base sends go once per prime and no earlier than 7 cycles after
+  it. The time base is not proved to do so. The proof also rests on the word
+  supply that `kq_fetch_supply` proves for fetch and decode, under that
+  proof's memory port rules.
+* A register target that refused a read would now be answered OKAY, because
+  the port takes a refusal for writes only. No target refuses a read, and the
+  bound checker of the port fails any simulation in which one does, but no
+  proof covers the targets.
 * The memory port proofs are bounded: 22 cycles for writes, 18 for reads and
   18 for the check that a write response waits until its burst has reached
   the target. No strengthening invariants for an unbounded k-induction of the
   port have been written. The wait check runs with reads idle and covers OKAY
   responses only.
-* Six cover points are listed as unreachable with their reasons: a halt or log
-  record with code `QUEUE_UNDERRUN` (four points) and an AXI4-Lite read with
-  SLVERR (two points).
 * The top-level model checks the log in the lane arbiter's order, except the
   records of the memory port, of capture and of refused capture register
   writes, whose event cycle it can only bound. Those may pass other records
