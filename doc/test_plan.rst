@@ -698,9 +698,9 @@ equivalent by reasoning on the reset state of the descriptor table. Its
 ``eqy`` script ``dv/mutants/env_01.eqy`` starts both designs with a reset
 cycle, keeps the descriptor entries and the read flag out of the matched
 points and puts the descriptor outputs and the host read data in one
-partition. The proof of that partition has not closed: at induction depth 2
-the induction step found a counterexample, and two runs at depth 4 ended with
-an error while the machine's memory was full. So ``mutants.py run`` reports
+partition. The proof of that partition has not closed. Its base case holds
+to depth 4, but the induction step finds a counterexample at depths 2 and 4,
+and no strengthening has been written. So ``mutants.py run`` reports
 ``env_01`` as ``UNPROVED`` and fails. ``readout_01`` only changes the sums of
 a shot that is already invalid. The seven rows left are four whose lines are
 gone and three (``readout_08``, ``readout_09`` and ``env_05``) whose faults

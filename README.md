@@ -303,10 +303,10 @@ full netlist count as failed when they cannot run.
 * Rows `env_01` and `readout_01` of the mutant table are waived: the first
   as equivalent, the second because it only changes the sums of a shot that
   is already invalid. The `eqy` script of `env_01` has not closed its
-  proof, so `make mutants` reports the row as `UNPROVED` and fails. The
-  partition that holds the descriptor outputs and the host read data gave an
-  induction counterexample at depth 2, and two runs at depth 4 ended with an
-  error while the machine's memory was full.
+  proof, so `make mutants` reports the row as `UNPROVED` and fails. For the
+  partition that holds the descriptor outputs and the host read data, the
+  base case holds to depth 4 but the induction step finds a counterexample
+  at depths 2 and 4, and no strengthening has been written.
 * The proof that the issue queue is never empty at a decision assumes that
   the time base sends go once per prime and no earlier than 7 cycles after
   it. The time base is not proved to do so. The proof also rests on the word
