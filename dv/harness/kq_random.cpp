@@ -571,7 +571,14 @@ void RandomTest::capture_traffic() {
   } else if (roll >= 40 && roll < 60) {
     bench_.lite.read(RegErrlogBase + RegIrqStatus);
     ++cause_reads_;
-  } else if (roll >= 60 && roll < 63) {
+  } else if (roll >= 60 && roll < 64 && bench_.model.capture_ctrl() != 0) {
+    // A full ring drops every record and leaves the engine idle between two
+    // records of a window, where a stream turned off cuts a record short.
+    const unsigned ctrl = bench_.model.capture_ctrl();
+    bench_.lite.write(RegCapBase + RegCapCtrl, ctrl & ~(1u << pick(2)));
+    bench_.lite.write(RegCapBase + RegCapCtrl, ctrl);
+    ++ctrl_writes_;
+  } else if (roll >= 64 && roll < 67) {
     bench_.lite.write(RegErrlogBase + RegIrqStatus, static_cast<uint32_t>(pick(8)) << 3);
     ++cause_clears_;
   }

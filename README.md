@@ -335,9 +335,13 @@ full netlist count as failed when they cannot run.
   covers, gives exactly the two-sample record described for seeds 22 and 34,
   but the random test of that time never turned a stream off.
 * The capture interrupt causes and a raw stream turned off in mid-window are
-  checked by `top_cap_stream` and `random_cap` only. Their cover point
-  `capture_raw_stream_off` and the tests added with them have not been
-  through `make coverage`, so the coverage figures above are from before.
+  checked by `top_cap_stream` and `random_cap` only. `random_cap` turns
+  streams off and on, but its CTRL writes are mostly locked, and in seeds 100
+  to 115 none of them cut an open record short (counter
+  `capture_raw_stream_off` at zero), so that record is checked by
+  `top_cap_stream` alone. The counter and the tests added with it have not
+  been through `make coverage`, so the coverage figures above are from
+  before.
 * The specification does not give the cycle from which an RDO that starts in
   cycle *S* uses a readout NCO frequency, rotation, threshold, shift, weight
   base or charge set written two or three cycles before *S*. The model applies
