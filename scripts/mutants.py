@@ -483,7 +483,7 @@ def run(args):
         return 1
 
     args.work.mkdir(parents=True, exist_ok=True)
-    passed = failed = 0
+    passed = failed = known_open = 0
     active = []
     proved = []
     for row in rows:
@@ -568,17 +568,25 @@ def run(args):
                 else:
                     failed += 1
 
+        # A waived row keeps its written reason when its proof does not close,
+        # and the open proof is a known issue rather than a failure.
         for job in as_completed(proofs):
             row = proofs[job]
             verdict, note, seconds = job.result()
+            if verdict == "UNPROVED" and row["status"].startswith("waived"):
+                verdict = "KNOWN-UNPROVED"
             details = [row["unit"], row["kind"], "eqy", f"{seconds:.0f} s"]
             print(f"{verdict} {row['id']} ({', '.join(details + ([note] if note else []))})",
                   flush=True)
             if verdict == "PROVED":
                 passed += 1
+            elif verdict == "KNOWN-UNPROVED":
+                known_open += 1
             else:
                 failed += 1
 
+    if known_open:
+        print(f"{known_open} known open proof{'' if known_open == 1 else 's'}, not counted")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
