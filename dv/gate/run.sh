@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run.sh : gate-level reset and pulse checks in Icarus
+# run.sh : gate-level reset and pulse checks
 # =============================================================================
 
 set -uo pipefail
@@ -134,6 +134,7 @@ if [ "${channel_mb:-0}" -gt 0 ]; then
 fi
 
 full=$out/kq_top_linked.v
+full_linked=0
 single=$out/kq_top_channel0.v
 if [ -n "$full_mb" ] && [ "$full_mb" -gt $((memory_gb * 1024)) ]; then
   record reset_top "NOT RUN" "estimated $full_mb MB is above GATE_MEMORY_GB=$memory_gb"
@@ -141,6 +142,7 @@ if [ -n "$full_mb" ] && [ "$full_mb" -gt $((memory_gb * 1024)) ]; then
   top=
 elif link "$full"; then
   top=$full
+  full_linked=1
 else
   record reset_top FAIL "(no linked netlist)"
   record top_pulse FAIL "(no linked netlist)"
@@ -171,6 +173,56 @@ if [ $top_reset -ne 0 ] || [ $top_pulse -ne 0 ]; then
   else
     record top_channel0 FAIL "(no linked netlist)"
   fi
+fi
+
+# =============================================================================
+# Full netlist in Verilator
+# =============================================================================
+
+# Verilator holds the eight linked channels in much less memory than Icarus,
+# but it has two states only. Its check starts every flop and macro word from
+# a random value in place of X, so it shows that reset brings the design to a
+# working state, not that every output is known.
+verilator_seed=${GATE_SEED:-1}
+
+verilate() {
+  local name=$1 netlist=$2
+  local log=$out/$name.log
+  local objects=$out/$name.obj
+  local start=$(date +%s)
+  if ! command -v verilator >/dev/null; then
+    record "$name" FAIL "(verilator is not on PATH)"
+    return 1
+  fi
+  rm -rf "$objects"
+  (
+    ulimit -v "$memory_kb"
+    export TMPDIR=${TMPDIR:-/tmp}
+    /usr/bin/time -v -o "$out/$name.time" \
+      timeout "$run_limit" verilator --binary --timing -j 2 \
+      -Wno-fatal -Wno-SPECIFYIGN -Wno-lint -Wno-style \
+      --x-assign unique --x-initial unique \
+      --top-module kq_gate_full_tb -Mdir "$objects" -o "$name" \
+      "$root/dv/gate/kq_gate_full.vlt" "$root/dv/gate/kq_gate_full_tb.sv" \
+      "$netlist" "${models[@]}" "${cells[@]}" &&
+      /usr/bin/time -v -a -o "$out/$name.time" \
+        timeout "$run_limit" "$objects/$name" \
+        +verilator+rand+reset+2 +verilator+seed+"$verilator_seed"
+  ) >"$log" 2>&1
+  local verdict=FAIL
+  grep -q "^PASS gate full\$" "$log" && verdict=PASS
+  record "$name" $verdict "$(printf '%5d s  %6s MB' $(($(date +%s) - start)) "$(peak_mb "$name")")"
+  grep -E '^ERROR ' "$log" | head -20 | sed 's/^/    /'
+  if ! grep -qE '^(PASS|FAIL) gate full' "$log"; then
+    tail -5 "$log" | sed 's/^/    /'
+  fi
+  [ $verdict = PASS ]
+}
+
+if [ $full_linked -eq 1 ] || link "$full"; then
+  verilate verilator_pulse "$full"
+else
+  record verilator_pulse FAIL "(no linked netlist)"
 fi
 
 # =============================================================================
