@@ -254,7 +254,10 @@ START through the AXI ports and checks one pulse at the DAC ports of channel
 0. The flow estimates the memory of the full linked netlist from the channel
 run and, when it is over the cap (`GATE_MEMORY_GB`, 12 GB by default), runs
 the top level with channel 0 linked and empty shells in the other seven
-slots. The runs below used the top-level netlist of commit 58d164a (before
+slots. A third run puts the full linked netlist into Verilator, where the
+channel netlist is compiled once for the eight slots and the flops start
+from random values. It writes a program and a START for all eight channels
+and checks each channel's pulse at the DAC ports. The runs below used the top-level netlist of commit 58d164a (before
 the capture reset change) and the channel netlist of the current channel
 RTL, with a cap of 10 GB.
 
@@ -265,9 +268,14 @@ RTL, with a cap of 10 GB.
 | directed pulse | full linked netlist | not run, estimated at 47.5 GB | | |
 | reset | top level with channel 0 | pass, 0 of 35 outputs unknown | 239 s | 8.6 GB |
 | directed pulse | top level with channel 0 | pass, pulse at the DAC from 34 to 45 cycles after the START write, as on the RTL | 253 s | 8.6 GB |
+| directed pulse on eight channels, Verilator | full linked netlist (commit 0efcbf1) | fail, out of memory in Verilator at the 10 GB cap before any code was built | 327 s | 10.2 GB |
 
-`make gate` closes with 3 passed and 2 failed, because the two runs of the
-full netlist count as failed when they cannot run.
+The runs of the full netlist count as failed when they cannot run. The
+Verilator row was run on its own with a cap of 10 GB, and the Icarus rows
+come from the earlier run, which closed with 3 passed and 2 failed. With the
+Verilator run added, `make gate` will close with 3 passed and 3 failed on
+these netlists, but it has not been run whole since. The eight-channel
+testbench passes on the RTL under Verilator.
 
 ## Known issues
 
@@ -283,8 +291,9 @@ full netlist count as failed when they cannot run.
   `kq_iir` and `kq_stats` are laid out only at reduced sizes. So the
   requirement that a release passes `make pnr` is not met.
 * `make gate` cannot run the full linked netlist of eight channels in
-  Icarus on this 24 GB machine (estimated at 47.5 GB), so it closes with 3
-  passed and 2 failed. Channels 1 to 7 have not run at gate level, and their
+  Icarus on this 24 GB machine (estimated at 47.5 GB). Verilator ran out of memory at a 10 GB cap while
+  reading the same netlist, and on the top level alone it had not finished
+  after 27 minutes. Channels 1 to 7 have not run at gate level, and their
   straps were checked only by the netlist link. The gate-level runs used a
   top-level netlist from before the capture reset change.
 * The full-design timing of `make synth` was made on an earlier commit of
