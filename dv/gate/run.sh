@@ -179,12 +179,12 @@ fi
 # Full netlist in Verilator
 # =============================================================================
 
-# Verilator holds the eight linked channels in much less memory than Icarus,
-# but it has two states only. Its check starts every flop and macro word from
-# a random value in place of X, so it shows that reset brings the design to a
-# working state, not that every output is known.
+# Verilator has two states only. Every flop and macro word starts from a
+# random value in place of X, so this run shows that reset brings all eight
+# channels to a working state, not that every output is known.
 verilator_seed=${GATE_SEED:-1}
 
+# verilate <name> <netlist>
 verilate() {
   local name=$1 netlist=$2
   local log=$out/$name.log
