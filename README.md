@@ -6,28 +6,34 @@ program and builds every pulse from the parameters of its instructions: a
 four-frame NCO, an envelope with stretch and interpolation, amplitude scaling
 and an output conditioning chain, at four 16-bit samples per cycle on its I
 and Q DAC lanes. Two readout inputs demodulate ADC samples into single-shot
-outcomes that steer conditional instructions on every channel.
+outcomes that steer conditional instructions on every channel. A chip link
+shares one time base and deterministic-latency triggers between several chips
+in a chain.
 
 The specification is `doc/specification.rst`, the ports and registers are in
 `doc/interface.rst`, the test plan is `doc/test_plan.rst`, and the design
 review table is `doc/design_review.rst`.
 Software sees the block through `sw/kq_regs.h`.
 
-This is release 1.0. Every feature of the requirements is built and tested at
-the top level, and no data corruption or hang is known. The physical sign-off
-is incomplete: `make synth` has timed the full design, but `make pnr` has laid
-out only some units and the gate-level checks ran on a reduced netlist. Both
-are listed under known issues.
+This is a release candidate. The sequencer and the chip link are built and
+tested at the top level, and no data corruption or hang is known. It is not a
+release, because `make pnr` has not passed on every unit and the gate-level
+checks ran on reduced netlists. Both are listed under known issues.
 
 ## Block diagram
 
 ```
  AXI4-Lite --> kq_host_regs --register bus--> register block of every unit
  AXI4 slave -> kq_mem_port --memory bus--> program banks, envelope copies, weights
-                              +----------------- kq_channel x8 ------------------+
- trig_i ----> kq_trigger --+  | kq_prog_fetch -> kq_decode -> queue -> kq_issue   |
- kq_timebase --------------+->|   kq_nco (4 frames, feedback rules) -+            |
- kq_barrier <------------->+  |   kq_env (envelope, slew, mixing) ---+-> kq_cond  |
+ link UP, DOWN <-> kq_link (frames, echo, lock, timed events)
+                     | time-base load, stop     | link edges, broken lines
+                     v                          v
+ kq_timebase <--------+    trig_i -----> kq_trigger
+      |                                         |
+      |                       +----------------- kq_channel x8 ------------------+
+      +---------------------->| kq_prog_fetch -> kq_decode -> queue -> kq_issue   |
+ kq_barrier <---------------->|   kq_nco (4 frames, feedback rules) -+            |
+                              |   kq_env (envelope, slew, mixing) ---+-> kq_cond  |
                               |   kq_cond: matrix, FIR, IIR, saturation, skew -> DAC
                               +-------^----------------------------+-------------+
                               outcomes|                RDO requests|
@@ -69,6 +75,13 @@ testbench.
   a flop. RDOs are announced three cycles ahead, the arbitration and the
   outcome view are registered, the barrier works on registered arrivals, and
   each channel holds its own envelope copy.
+* Chip link: two 16-bit word ports (UP and DOWN) with CRC-checked frames,
+  delay measurement by echo with the PHY's receive latencies and a trim,
+  alignment of the time base only while the chip is idle, lock monitoring
+  with an optional stop of the channels, link-sourced trigger lines fired by a
+  four-entry timed event queue in the same master cycle on every chip, and
+  numbered trigger frames whose gaps mark the lines broken so that a SYNC
+  halts rather than resumes one trigger late.
 * Capture: raw window samples and integrated results written as 32-byte
   records into a host ring buffer over the AXI4 master, with drops counted,
   error stop and drain. A capture reset empties the ring.
