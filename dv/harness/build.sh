@@ -12,7 +12,7 @@ root=$(pwd)
 
 model=(dv/model/kq_isa.cpp dv/model/kq_dsp.cpp dv/model/kq_model.cpp dv/model/kq_model_host.cpp
   dv/model/kq_model_readout.cpp dv/model/kq_model_rdo.cpp dv/model/kq_model_cond.cpp
-  dv/model/kq_model_stats.cpp dv/model/kq_model_capture.cpp)
+  dv/model/kq_model_stats.cpp dv/model/kq_model_capture.cpp dv/model/kq_model_link.cpp)
 bench=(dv/harness/kq_bench.cpp dv/harness/kq_axi.cpp dv/harness/kq_loader.cpp
   dv/harness/kq_script.cpp dv/harness/kq_random.cpp dv/harness/kq_latency.cpp
   dv/harness/kq_cover.cpp dv/harness/kq_harness.cpp dv/harness/kq_axi_slave.cpp)

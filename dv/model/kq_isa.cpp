@@ -29,6 +29,7 @@ const std::map<unsigned, const char*>& error_names() {
       {ErrSyncTimeout, "SYNC_TIMEOUT"},
       {ErrBarTimeout, "BAR_TIMEOUT"},
       {ErrBarMemberHalted, "BAR_MEMBER_HALTED"},
+      {ErrSyncBroken, "SYNC_BROKEN"},
       {ErrCondLate, "COND_LATE"},
       {ErrCondInvalid, "COND_INVALID"},
       {ErrStaleResult, "STALE_RESULT"},
@@ -41,6 +42,7 @@ const std::map<unsigned, const char*>& error_names() {
       {ErrStartTime, "START_TIME"},
       {ErrStartBusy, "START_BUSY"},
       {ErrStartRoClear, "START_RO_CLEAR"},
+      {ErrStartAlign, "START_ALIGN"},
       {ErrRegLocked, "REG_LOCKED"},
       {ErrRegValue, "REG_VALUE"},
       {ErrMemLocked, "MEM_LOCKED"},
@@ -48,6 +50,19 @@ const std::map<unsigned, const char*>& error_names() {
       {ErrSoftReset, "SOFT_RESET"},
       {ErrCaptureOverflow, "CAPTURE_OVERFLOW"},
       {ErrCaptureWrite, "CAPTURE_WRITE"},
+      {ErrLinkCrc, "LINK_CRC"},
+      {ErrLinkFrame, "LINK_FRAME"},
+      {ErrLinkEcho, "LINK_ECHO"},
+      {ErrLinkRxLost, "LINK_RX_LOST"},
+      {ErrLinkBeacon, "LINK_BEACON"},
+      {ErrLinkTimeout, "LINK_TIMEOUT"},
+      {ErrLinkRtt, "LINK_RTT"},
+      {ErrLinkLate, "LINK_LATE"},
+      {ErrLinkUnlocked, "LINK_UNLOCKED"},
+      {ErrLinkEventFull, "LINK_EVENT_FULL"},
+      {ErrLinkTxFull, "LINK_TX_FULL"},
+      {ErrLinkGap, "LINK_GAP"},
+      {ErrLinkStop, "LINK_STOP"},
   };
   return names;
 }
@@ -79,6 +94,35 @@ const char* state_name(unsigned state) {
   static const char* const names[] = {"IDLE", "PRIMED", "RUNNING", "DRAINING",
                                       "DONE", "HALTED", "STOPPED", "UNKNOWN"};
   return names[state < 7 ? state : 7];
+}
+
+const char* frame_name(unsigned type) {
+  static const char* const names[] = {"NONE", "BEACON", "ECHO_REQ", "ECHO_RSP", "TRIGGER"};
+  return type <= FrameTrigger ? names[type] : "UNKNOWN";
+}
+
+bool frame_type(const std::string& name, unsigned* type) {
+  for (unsigned value = FrameBeacon; value <= FrameTrigger; ++value) {
+    if (name == frame_name(value)) {
+      *type = value;
+      return true;
+    }
+  }
+  return false;
+}
+
+// CRC-16 of the frame words, most significant bit first
+uint16_t link_crc(const uint16_t* words, int count) {
+  unsigned crc = LinkCrcInit;
+  for (int index = 0; index < count; ++index) {
+    for (int bit = 15; bit >= 0; --bit) {
+      const unsigned in = (words[index] >> bit) & 1;
+      const unsigned top = (crc >> 15) & 1;
+      crc = (crc << 1) & 0xffff;
+      if (in ^ top) crc ^= LinkCrcPoly;
+    }
+  }
+  return static_cast<uint16_t>(crc);
 }
 
 // =============================================================================

@@ -21,8 +21,8 @@ constexpr int NumTriggers = 4;
 constexpr int NumInputs = 2;
 constexpr int Lanes = 4;
 constexpr int AdcLanes = 2;
-constexpr int NumErrSources = 16;
-constexpr int NumLogLanes = 28;
+constexpr int NumErrSources = 17;
+constexpr int NumLogLanes = 35;
 constexpr int LogDepth = 16;
 constexpr int NumResultBits = 32;
 constexpr int NumDiscSets = 4;
@@ -49,6 +49,47 @@ constexpr uint64_t TimeMask = (uint64_t{1} << 48) - 1;
 constexpr uint32_t DefaultTimeout = 0x01000000;
 constexpr int32_t FlatEnvelope = 32768;
 constexpr int ReadoutResetCycles = 16;
+
+// chip link
+constexpr int LLinkTx = 5;
+constexpr int LLinkFwd = 12;
+constexpr int LLinkEcho = 10;
+constexpr int LLinkCheck = 8;
+constexpr int LLinkDeliver = 12;
+constexpr int LLinkLoad = 10;
+constexpr int LLinkValid = 2;
+constexpr int LLinkPush = 2;
+constexpr int LLinkEdge = 2;
+constexpr int LLinkStop = 3;
+constexpr int LLinkBreak = 2;
+constexpr int LLinkMin = 16;
+constexpr int LinkFrameWords = 6;
+constexpr int LLinkWait = 4 * LinkFrameWords - 1;
+constexpr int LinkEventDepth = 4;
+constexpr int LinkTrigQueueDepth = 2;
+constexpr int LinkIntervalMin = 256;
+constexpr uint32_t LinkTrigLatencyReset = 256;
+constexpr uint32_t LinkBeaconTimeoutReset = 4096;
+constexpr uint32_t LinkEchoIntervalReset = 1024;
+constexpr uint32_t LinkEchoCountReset = 4;
+constexpr unsigned LinkStartMark = 0xd5c;
+constexpr unsigned LinkCrcPoly = 0x1021;
+constexpr unsigned LinkCrcInit = 0xffff;
+constexpr unsigned LinkHoldMax = 0xffff;
+constexpr int LinkPortUp = 0;
+constexpr int LinkPortDown = 1;
+constexpr int NumLinkPorts = 2;
+
+// error lanes of the link, from the first link lane of the log
+constexpr unsigned LinkLaneBase = 28;
+constexpr unsigned LinkLaneUpRx = 0;
+constexpr unsigned LinkLaneDownRx = 1;
+constexpr unsigned LinkLaneLock = 2;
+constexpr unsigned LinkLaneDrop = 3;
+constexpr unsigned LinkLaneTx = 4;
+constexpr unsigned LinkLaneGap = 5;
+constexpr unsigned LinkLaneStop = 6;
+constexpr unsigned CaptureLane = 27;
 
 // =============================================================================
 // Encodings
@@ -79,6 +120,7 @@ enum ErrCode : unsigned {
   ErrSyncTimeout     = 0x08,
   ErrBarTimeout      = 0x09,
   ErrBarMemberHalted = 0x0a,
+  ErrSyncBroken      = 0x0b,
   ErrCondLate        = 0x10,
   ErrCondInvalid     = 0x11,
   ErrStaleResult     = 0x12,
@@ -91,6 +133,7 @@ enum ErrCode : unsigned {
   ErrStartTime       = 0x20,
   ErrStartBusy       = 0x21,
   ErrStartRoClear    = 0x22,
+  ErrStartAlign      = 0x23,
   ErrRegLocked       = 0x28,
   ErrRegValue        = 0x29,
   ErrMemLocked       = 0x2a,
@@ -98,6 +141,19 @@ enum ErrCode : unsigned {
   ErrSoftReset       = 0x2c,
   ErrCaptureOverflow = 0x30,
   ErrCaptureWrite    = 0x31,
+  ErrLinkCrc         = 0x38,
+  ErrLinkFrame       = 0x39,
+  ErrLinkEcho        = 0x3a,
+  ErrLinkRxLost      = 0x3b,
+  ErrLinkBeacon      = 0x3c,
+  ErrLinkTimeout     = 0x3d,
+  ErrLinkRtt         = 0x3e,
+  ErrLinkLate        = 0x3f,
+  ErrLinkUnlocked    = 0x40,
+  ErrLinkEventFull   = 0x41,
+  ErrLinkTxFull      = 0x42,
+  ErrLinkGap         = 0x43,
+  ErrLinkStop        = 0x44,
 };
 
 enum Source : unsigned {
@@ -109,6 +165,21 @@ enum Source : unsigned {
   SrcRo1      = 13,
   SrcMeas     = 14,
   SrcCapture  = 15,
+  SrcLink     = 16,
+};
+
+enum FrameType : unsigned {
+  FrameBeacon  = 0x1,
+  FrameEchoReq = 0x2,
+  FrameEchoRsp = 0x3,
+  FrameTrigger = 0x4,
+};
+
+enum LinkState : unsigned {
+  LinkDown      = 0,
+  LinkMeasuring = 1,
+  LinkAligning  = 2,
+  LinkLocked    = 3,
 };
 
 enum ChState : unsigned {
@@ -148,6 +219,7 @@ constexpr uint32_t RegChannelSpan = 0x0100;
 constexpr uint32_t RegReadoutBase = 0x2000;
 constexpr uint32_t RegReadoutSpan = 0x0100;
 constexpr uint32_t RegMeasBase = 0x3000;
+constexpr uint32_t RegLinkBase = 0x0500;
 
 constexpr uint32_t RegId = 0x00;
 constexpr uint32_t RegVersion = 0x04;
@@ -165,6 +237,8 @@ constexpr uint32_t RegChanSummary = 0x18;
 constexpr uint32_t RegTrigWidth = 0x00;
 constexpr uint32_t RegTrigGlitch = 0x10;
 constexpr uint32_t RegTrigLevel = 0x20;
+constexpr uint32_t RegTrigSource = 0x24;
+constexpr uint32_t RegTrigBroken = 0x28;
 
 constexpr uint32_t RegLogStatus = 0x00;
 constexpr uint32_t RegLogTimeLo = 0x04;
@@ -202,6 +276,22 @@ constexpr uint32_t RegRoThreshold = 0x04;
 constexpr uint32_t RegRoShift = 0x08;
 constexpr uint32_t RegRoWeight = 0x0c;
 constexpr uint32_t RegRoCharge = 0x10;
+
+// link block
+constexpr uint32_t RegLinkCtrl = 0x00;
+constexpr uint32_t RegLinkCmd = 0x04;
+constexpr uint32_t RegLinkTrigger = 0x08;
+constexpr uint32_t RegLinkStatus = 0x0c;
+constexpr uint32_t RegLinkDelay = 0x10;
+constexpr uint32_t RegLinkRxLatency = 0x14;
+constexpr uint32_t RegLinkTrim = 0x18;
+constexpr uint32_t RegLinkTrigLatency = 0x1c;
+constexpr uint32_t RegLinkBeaconInterval = 0x20;
+constexpr uint32_t RegLinkBeaconTimeout = 0x24;
+constexpr uint32_t RegLinkEchoInterval = 0x28;
+constexpr uint32_t RegLinkEchoCount = 0x2c;
+constexpr uint32_t RegLinkCrcErrors = 0x30;
+constexpr uint32_t RegLinkDrops = 0x34;
 
 // measurement block
 constexpr uint32_t RegMeasDefault = 0x00;
@@ -247,6 +337,9 @@ const char* opcode_name(unsigned opcode);
 const char* error_name(unsigned code);
 bool error_code(const std::string& name, unsigned* code);
 const char* state_name(unsigned state);
+const char* frame_name(unsigned type);
+bool frame_type(const std::string& name, unsigned* type);
+uint16_t link_crc(const uint16_t* words, int count);
 
 // =============================================================================
 // Assembler

@@ -154,6 +154,9 @@ void Model::reset_state() {
   irq_ = false;
   chain_.reset(cycle_);
   stats_.reset();
+  link_ = LinkModel();
+  link_drops_add_ = 0;
+  for (uint32_t& add : link_crc_add_) add = 0;
   readout_reset_state();
   capture_reset_state();
 }
@@ -183,6 +186,7 @@ void Model::begin_cycle() {
   }
   irq_status_ |= irq_status_set_;
   irq_status_set_ = 0;
+  link_counters();
   log_advance();
   capture_begin();
 
@@ -207,6 +211,7 @@ void Model::begin_cycle() {
     }
   }
   for (const PendingWrite& write : due) apply_write(write);
+  if (!in_reset_) link_begin();
 
   // run control, with conditionals decided once the RDOs of the cycle have
   // set their pending flags and the results of the cycle are delivered
@@ -258,6 +263,8 @@ void Model::begin_cycle() {
   for (int channel = 0; channel < NumChannels; ++channel) status_before_[channel] = status_word(channel);
   summary_before_ = summary_word();
   readout_views(view_before_, ro_status_before_);
+  link_.status_history.push_front(link_status());
+  if (link_.status_history.size() > 3) link_.status_history.pop_back();
 }
 
 void Model::end_cycle(bool rst_n, unsigned trig) {
@@ -306,6 +313,10 @@ void Model::end_cycle(bool rst_n, unsigned trig) {
 
   ++cycle_;
   time_ = (time_ + 1) & TimeMask;
+  if (link_.load_now) {
+    time_ = link_.load_time;
+    link_.load_now = false;
+  }
   in_reset_ = false;
 }
 
@@ -354,6 +365,13 @@ bool Model::start_command(uint32_t command) {
   }
   if ((view.busy & mask) != 0) {
     log_event(SrcTimebase, ErrStartBusy, mask);
+    return false;
+  }
+
+  // timed against the time base before an alignment load
+  if (start_meets_load(accept_cycle)) {
+    log_event(SrcTimebase, ErrStartAlign, mask);
+    cover("link_start_align");
     return false;
   }
 
@@ -645,10 +663,11 @@ void Model::execute_pulse(int channel, uint64_t word) {
 void Model::resolve_sync(int channel) {
   Channel& state = channels_[channel];
   if (state.state != ChRunning || state.wait != WaitSync) return;
-  const Trigger& trigger = triggers_[state.sync_trigger];
-  if (cycle_ == state.wait_deadline) {
+  if (link_sync_broken(channel)) {
+    halt(channel, ErrSyncBroken, state.wait_addr, state.wait_addr);
+  } else if (cycle_ == state.wait_deadline) {
     halt(channel, ErrSyncTimeout, state.wait_addr, state.wait_addr);
-  } else if (trigger.out && !trigger.out_prev) {
+  } else if (link_edge(state.sync_trigger)) {
     state.wait = WaitNone;
     state.next_start = cycle_ + LSync;
   }

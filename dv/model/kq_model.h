@@ -16,6 +16,7 @@
 #include "kq_isa.h"
 #include "kq_model_capture.h"
 #include "kq_model_cond.h"
+#include "kq_model_link.h"
 #include "kq_model_stats.h"
 
 namespace kq {
@@ -111,7 +112,11 @@ class Model {
   // ADC samples and out-of-range flag presented in the current cycle
   void adc_input(int input, int16_t lane0, int16_t lane1, bool oor);
 
+  // Chip link receive inputs presented in the current cycle
+  void link_input(int port, uint16_t word, bool valid, unsigned latency);
+
   // Outputs of the current cycle
+  uint16_t link_tx(int port) const { return link_.ports[port].tx_word; }
   int32_t dac_i(int channel, int lane) const { return dac_i_[channel][lane]; }
   int32_t dac_q(int channel, int lane) const { return dac_q_[channel][lane]; }
 
@@ -157,6 +162,8 @@ class Model {
   std::vector<std::string> take_notes();
   void set_trace(bool trace) { trace_ = trace; }
   void set_covering(bool covering) { covering_ = covering; }
+  unsigned link_state() const { return link_.follower ? link_.state : LinkLocked; }
+  bool link_follower() const { return link_.follower; }
   size_t log_count() const { return log_fifo_.size() - pending_pops_; }
   uint64_t cycle_at_time(uint64_t time) const;
   std::string describe(int channel) const;
@@ -495,6 +502,37 @@ class Model {
   void cover_issue(uint64_t word, const char* mode);
   void cover_code(const char* prefix, unsigned code);
 
+  // chip link
+  void link_counters();
+  void link_begin();
+  void link_valid_events();
+  void link_frame_events();
+  void link_up_frame(const LinkReceived& frame);
+  void link_echo_reply(const LinkReceived& frame);
+  void link_beacon(const LinkReceived& frame);
+  void link_trigger(const LinkReceived& frame);
+  void link_master_edges();
+  void link_alignment();
+  void link_fire();
+  void link_pushes();
+  void link_transmit(int port);
+  void link_depart(int port, const LinkFrame& frame);
+  void link_enter_measuring(unsigned result_count);
+  void link_leave_locked(bool logged);
+  void link_lock_event(unsigned code, unsigned detail);
+  void link_mark_broken();
+  void link_restart();
+  void link_write(uint32_t offset, uint32_t data);
+  unsigned link_refusal(uint32_t offset, uint32_t data) const;
+  uint32_t link_read(uint32_t offset, RegResult* result);
+  uint32_t link_status() const;
+  bool link_sync_broken(int channel) const;
+  bool link_edge(unsigned line) const;
+  bool start_meets_load(uint64_t accept_cycle) const;
+  void link_log(unsigned lane, unsigned code, unsigned detail) {
+    log_lane_event(LinkLaneBase + lane, SrcLink, code, detail);
+  }
+
   // memory
   enum Region { RegionNone, RegionProg, RegionEnv, RegionDesc, RegionWeight };
   Region decode_memory(uint32_t address, int* channel, int* bank) const;
@@ -607,6 +645,12 @@ class Model {
   uint32_t log_drops_ = 0;
   unsigned log_sticky_ = 0;
   size_t pending_pops_ = 0;
+
+  // chip link
+  LinkModel link_;
+  uint32_t link_drops_add_ = 0;
+  uint32_t link_crc_add_[NumLinkPorts] = {};
+  bool link_lock_logged_ = false;
 
   // conditioning chain and statistics
   CondChain chain_;

@@ -66,7 +66,9 @@ bool Model::register_mapped(uint32_t address) const {
     case RegTimebaseBase:
       return offset <= RegStartCmd || offset == RegChanSummary;
     case RegTriggerBase:
-      return offset <= RegTrigLevel;
+      return offset <= RegTrigBroken;
+    case RegLinkBase:
+      return offset <= RegLinkDrops;
     case RegErrlogBase:
       return offset <= RegIrqEnable;
     case RegEnvBase:
@@ -102,15 +104,17 @@ unsigned Model::write_refusal(uint32_t address, uint32_t data, unsigned strobe) 
     case RegStatsBase:
       return ErrNone;
     case RegTriggerBase:
-      if (offset < RegTrigGlitch) {
-        for (const Channel& state : channels_) {
-          if (state.state == ChRunning && state.wait == WaitSync &&
-              state.sync_trigger == offset / 4) {
-            return ErrRegLocked;
-          }
+      for (const Channel& state : channels_) {
+        if (state.state != ChRunning || state.wait != WaitSync) continue;
+        if (offset < RegTrigGlitch && state.sync_trigger == offset / 4) return ErrRegLocked;
+        if (offset == RegTrigSource &&
+            (((data ^ link_.source) >> state.sync_trigger) & 1) != 0) {
+          return ErrRegLocked;
         }
       }
       return ErrNone;
+    case RegLinkBase:
+      return link_refusal(offset, data);
     case RegEnvBase:
       for (int channel = 0; channel < NumChannels; ++channel) {
         if (busy(channel)) return ErrRegLocked;
@@ -197,10 +201,16 @@ void Model::apply_write(const PendingWrite& write) {
       triggers_[offset / 4].width = data & 0xff;
     } else if (offset < RegTrigLevel) {
       triggers_[(offset - RegTrigGlitch) / 4].glitches = 0;
+    } else if (offset == RegTrigSource) {
+      link_.source = data & 0xf;
+    } else if (offset == RegTrigBroken) {
+      link_.broken &= ~(data & 0xf);
     }
+  } else if ((address & 0xff00) == RegLinkBase) {
+    link_write(offset, data);
   } else if ((address & 0xff00) == RegErrlogBase) {
     if (offset == RegLogDrops) log_drops_ = 0;
-    if (offset == RegLogSticky) log_sticky_ &= ~(data & 0xffff);
+    if (offset == RegLogSticky) log_sticky_ &= ~(data & ((1u << NumErrSources) - 1));
     if (offset == RegIrqStatus) irq_status_ &= ~(data & 0x3e);
     if (offset == RegIrqEnable) irq_enable_ = data & 0x3f;
   } else if ((address & 0xff00) == RegStatsBase) {
@@ -308,6 +318,8 @@ uint32_t Model::read_register(uint32_t address, bool log_probe, RegResult* resul
     case RegTriggerBase:
       if (offset < RegTrigGlitch) return triggers_[offset / 4].width;
       if (offset < RegTrigLevel) return triggers_[(offset - RegTrigGlitch) / 4].glitches;
+      if (offset == RegTrigSource) return link_.source;
+      if (offset == RegTrigBroken) return link_.broken;
       {
         uint32_t levels = 0;
         for (int trigger = 0; trigger < NumTriggers; ++trigger) {
@@ -363,6 +375,9 @@ uint32_t Model::read_register(uint32_t address, bool log_probe, RegResult* resul
 
     case RegEnvBase:
       return env_count_;
+
+    case RegLinkBase:
+      return link_read(offset, result);
 
     case RegStatsBase:
       return stats_.read(offset, result);
@@ -442,7 +457,8 @@ void Model::log_event(unsigned source, unsigned code, unsigned detail, uint64_t 
   record.lane = source;
   if (source == SrcTrigger) record.lane = SrcTrigger + (detail & 3);
   if (source > SrcTrigger) record.lane = source + NumTriggers - 1;
-  if (source == SrcCapture) record.lane = NumLogLanes - 1;
+  if (source == SrcCapture) record.lane = CaptureLane;
+  if (source == SrcLink) record.lane = LinkLaneBase;
   log_events_.push_back(record);
 }
 
@@ -484,7 +500,7 @@ void Model::log_advance() {
 std::string Model::log_resolve(uint64_t time, uint32_t info) {
   if (pending_pops_ == 0) return "log record read with no pop outstanding in the model";
   --pending_pops_;
-  const unsigned source = (info >> 24) & 0xf;
+  const unsigned source = (info >> 24) & 0x1f;
   const unsigned code = (info >> 16) & 0xff;
   const unsigned detail = info & 0xffff;
   if (!(info >> 31)) {
