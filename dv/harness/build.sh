@@ -15,7 +15,8 @@ model=(dv/model/kq_isa.cpp dv/model/kq_dsp.cpp dv/model/kq_model.cpp dv/model/kq
   dv/model/kq_model_stats.cpp dv/model/kq_model_capture.cpp dv/model/kq_model_link.cpp)
 bench=(dv/harness/kq_bench.cpp dv/harness/kq_axi.cpp dv/harness/kq_loader.cpp
   dv/harness/kq_script.cpp dv/harness/kq_random.cpp dv/harness/kq_latency.cpp
-  dv/harness/kq_cover.cpp dv/harness/kq_harness.cpp dv/harness/kq_axi_slave.cpp)
+  dv/harness/kq_cover.cpp dv/harness/kq_harness.cpp dv/harness/kq_axi_slave.cpp
+  dv/harness/kq_link_peer.cpp)
 headers=(dv/model/*.h dv/harness/*.h)
 
 fail() {
@@ -88,6 +89,11 @@ flags=(--cc --exe --build -O2 --assert --x-assign unique --x-initial unique
   --Mdir "$out/obj" -o "$out/kq_harness" -j "$(nproc)")
 if [ -n "${KQ_COVERAGE_DIR:-}" ]; then
   flags+=(--coverage-line --coverage-user)
+fi
+# Until the top has the chip link ports, the bench leaves them unconnected
+# and fails every test that drives them.
+if grep -q 'link_up_tx_o' rtl/top/kq_top.sv; then
+  flags+=(-CFLAGS -DKQ_LINK_PORTS)
 fi
 
 sources=$(

@@ -83,10 +83,17 @@ void Bench::step() {
   if (!in.rst_n) capture.drop();
   capture.drive(&in);
 
+  // chip link neighbours
+  link.drive(cycle(), &in);
+  if (!in.rst_n) {
+    for (int port = 0; port < NumLinkPorts; ++port) in.link_rx_valid[port] = false;
+  }
+
   dut_->set(in);
   Outputs out;
   dut_->get(&out);
   check_outputs(in, out);
+  if (seen_reset_edge_) link.observe(cycle(), now(), out);
   if (in.rst_n) {
     lite.observe(in, out);
     mem.observe(in, out);
@@ -99,6 +106,9 @@ void Bench::step() {
   for (int input = 0; input < NumInputs; ++input) {
     model.adc_input(input, static_cast<int16_t>(in.adc_data[input][0]),
                     static_cast<int16_t>(in.adc_data[input][1]), (in.adc_oor >> input) & 1);
+  }
+  for (int port = 0; port < NumLinkPorts; ++port) {
+    model.link_input(port, in.link_rx[port], in.link_rx_valid[port], in.link_rx_latency[port]);
   }
   model.end_cycle(in.rst_n, trig);
   ++cycles_since_reset_;
@@ -256,6 +266,16 @@ void Bench::check_outputs(const Inputs& in, const Outputs& out) {
       }
     }
   }
+  // chip link transmit words
+  for (int port = 0; port < NumLinkPorts; ++port) {
+    if (out.link_tx[port] == model.link_tx(port)) continue;
+    char text[160];
+    snprintf(text, sizeof text, "link %s transmit word: expected 0x%04x seen 0x%04x (link state %u)",
+             port == LinkPortUp ? "UP" : "DOWN", model.link_tx(port), out.link_tx[port],
+             model.link_state());
+    fail(text);
+  }
+
   if (options.capture_channel >= 0) {
     for (int lane = 0; lane < Lanes; ++lane) {
       capture_.push_back(out.dac_i[options.capture_channel][lane]);

@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "kq_axi_slave.h"
+#include "kq_link_peer.h"
 #include "kq_model.h"
 #include "kq_ports.h"
 
@@ -203,6 +204,7 @@ class Bench {
   LiteMaster lite{this};
   MemMaster mem{this};
   AxiSlave capture{this};
+  LinkPeer link;
   std::mt19937_64 rng;
   BenchOptions options;
   bool gaps = false;

@@ -73,6 +73,7 @@ class LoopbackDut : public Dut {
       }
     }
     out.irq = model_.irq();
+    for (int port = 0; port < NumLinkPorts; ++port) out.link_tx[port] = model_.link_tx(port);
   }
 
   void get(Outputs* out) override { *out = out_; }
@@ -128,6 +129,9 @@ class LoopbackDut : public Dut {
     for (int input = 0; input < NumInputs; ++input) {
       model_.adc_input(input, static_cast<int16_t>(in.adc_data[input][0]),
                        static_cast<int16_t>(in.adc_data[input][1]), (in.adc_oor >> input) & 1);
+    }
+    for (int port = 0; port < NumLinkPorts; ++port) {
+      model_.link_input(port, in.link_rx[port], in.link_rx_valid[port], in.link_rx_latency[port]);
     }
     model_.end_cycle(in.rst_n, in.trig);
     if (!in.rst_n) {

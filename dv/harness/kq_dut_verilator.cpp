@@ -92,6 +92,19 @@ class VerilatorDut : public Dut {
     top.adc_data_i = adc;
     top.adc_oor_i = in.adc_oor;
     top.trig_i = in.trig;
+#ifdef KQ_LINK_PORTS
+    top.link_up_rx_i = in.link_rx[0];
+    top.link_up_rx_valid_i = in.link_rx_valid[0];
+    top.link_up_rx_latency_i = in.link_rx_latency[0];
+    top.link_down_rx_i = in.link_rx[1];
+    top.link_down_rx_valid_i = in.link_rx_valid[1];
+    top.link_down_rx_latency_i = in.link_rx_latency[1];
+#else
+    // A top without the link ports fails any test that drives the link.
+    for (int port = 0; port < 2; ++port) {
+      if (in.link_rx_valid[port] || in.link_rx[port] != 0) link_missing_ = true;
+    }
+#endif
     top.eval();
   }
 
@@ -143,6 +156,10 @@ class VerilatorDut : public Dut {
       }
     }
     out->irq = top.irq_o;
+#ifdef KQ_LINK_PORTS
+    out->link_tx[0] = top.link_up_tx_o;
+    out->link_tx[1] = top.link_down_tx_o;
+#endif
   }
 
   void edge() override {
@@ -152,6 +169,7 @@ class VerilatorDut : public Dut {
   }
 
   std::string error() override {
+    if (link_missing_) return "kq_top has no chip link ports, but the test drives them";
     return context_->gotError() ? "simulation error or assertion failure (see message above)" : "";
   }
 
@@ -159,6 +177,7 @@ class VerilatorDut : public Dut {
 
  private:
   uint64_t seed_;
+  bool link_missing_ = false;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vkq_top> top_;
 };

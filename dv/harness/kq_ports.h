@@ -57,6 +57,11 @@ struct Inputs {
   uint16_t adc_data[NumInputs][AdcLanes] = {};
   unsigned adc_oor = 0;
   unsigned trig = 0;
+
+  // chip link receive ports, UP then DOWN
+  uint16_t link_rx[2] = {};
+  bool link_rx_valid[2] = {};
+  unsigned link_rx_latency[2] = {};
 };
 
 struct Outputs {
@@ -98,6 +103,8 @@ struct Outputs {
   int16_t dac_i[NumChannels][Lanes] = {};
   int16_t dac_q[NumChannels][Lanes] = {};
   bool irq = false;
+
+  uint16_t link_tx[2] = {};
 };
 
 // One clock cycle: set() applies the inputs of the cycle, get() reads the

@@ -4,6 +4,7 @@
 
 #include "kq_script.h"
 
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <fstream>
@@ -163,6 +164,15 @@ class Runner {
   void do_logcount(const Line& line);
   void do_capslave(const Line& line);
   void do_capture(const Line& line);
+
+  // chip link
+  int link_port(const Line& line);
+  uint64_t link_cycle(const Line& line);
+  void do_linksend(const Line& line);
+  void do_linktrig(const Line& line);
+  void do_linkexpect(const Line& line);
+  void do_linknone(const Line& line);
+  void do_linkpeer(const Line& line, const std::string& verb);
 
   Bench* bench_;
   Loader loader_;
@@ -638,7 +648,7 @@ void Runner::do_log(const Line& line) {
     bench_->fail(problem);
     return;
   }
-  const unsigned source = (info->rdata >> 24) & 0xf;
+  const unsigned source = (info->rdata >> 24) & 0x1f;
   const unsigned code = (info->rdata >> 16) & 0xff;
   const unsigned detail = info->rdata & 0xffff;
   if (has(line, "src") && source != key(line, "src", 0)) error("log source " + std::to_string(source));
@@ -1307,12 +1317,199 @@ void Runner::command(const Line& line, size_t* index, const std::vector<Line>& l
     do_stats(line);
   } else if (verb == "joint") {
     do_joint(line);
+  } else if (verb == "linksend") {
+    do_linksend(line);
+  } else if (verb == "linktrig") {
+    do_linktrig(line);
+  } else if (verb == "linkexpect") {
+    do_linkexpect(line);
+  } else if (verb == "linknone") {
+    do_linknone(line);
+  } else if (verb == "linkvalid" || verb == "linkword" || verb == "linkecho" ||
+             verb == "linkmaster" || verb == "linkignore" || verb == "linkflush" ||
+             verb == "linkaligned") {
+    do_linkpeer(line, verb);
   } else if (verb == "timing") {
     printf("coefficient timing: %s\n", bench_->model.chain_timing().c_str());
   } else if (verb == "print") {
     printf("%s\n", line.text.c_str());
   } else {
     error("unknown command " + verb);
+  }
+}
+
+// =============================================================================
+// Chip link
+// =============================================================================
+
+int Runner::link_port(const Line& line) {
+  const std::string port = line.words.size() > 1 ? line.words[1] : "";
+  if (port == "up") return LinkPortUp;
+  if (port == "down") return LinkPortDown;
+  error("the port is up or down");
+  return LinkPortUp;
+}
+
+// cycle of the time base value at=, or the next cycle without one
+uint64_t Runner::link_cycle(const Line& line) {
+  if (!has(line, "at")) return bench_->cycle() + 1;
+  const uint64_t at = static_cast<uint64_t>(key(line, "at", 0)) & TimeMask;
+  if (((at - bench_->now()) & TimeMask) > (uint64_t{1} << 40) || at == bench_->now()) {
+    error("time " + std::to_string(at) + " has passed, now " + std::to_string(bench_->now()));
+    return bench_->cycle() + 1;
+  }
+  return bench_->model.cycle_at_time(at);
+}
+
+void Runner::do_linksend(const Line& line) {
+  allow(line, {"type", "field", "payload", "crc", "flip", "cut", "at", "name"});
+  const int port = link_port(line);
+  PeerFrame frame;
+  const std::string type = has(line, "type") ? line.keys.at("type") : "";
+  if (!frame_type(type, &frame.frame.type)) frame.frame.type = static_cast<unsigned>(value(type)) & 0xf;
+  frame.frame.field = static_cast<uint64_t>(key(line, "field", 0)) & TimeMask;
+  frame.frame.payload = static_cast<unsigned>(key(line, "payload", 0)) & 0xffff;
+  frame.bad_crc = has(line, "crc") && line.keys.at("crc") == "bad";
+  if (has(line, "flip")) {
+    const std::string text = line.keys.at("flip");
+    const size_t colon = text.find(':');
+    if (colon == std::string::npos) {
+      error("flip takes WORD:MASK");
+      return;
+    }
+    frame.flip_word = static_cast<unsigned>(value(text.substr(0, colon)));
+    frame.flip_mask = static_cast<uint16_t>(value(text.substr(colon + 1)));
+  }
+  frame.cut_after = static_cast<int>(key(line, "cut", -1));
+  const uint64_t start = bench_->link.send(port, frame, link_cycle(line));
+  if (has(line, "at") && start != link_cycle(line)) error("the port is busy at the time asked");
+  if (has(line, "name")) {
+    symbols_[line.keys.at("name")] =
+        static_cast<int64_t>(bench_->model.time_of_cycle(start));
+  }
+}
+
+// A TRIGGER from the upstream peer, numbered by the peer unless seq= is given
+void Runner::do_linktrig(const Line& line) {
+  allow(line, {"lines", "target", "seq", "crc", "at", "name"});
+  PeerFrame frame;
+  const unsigned seq = has(line, "seq") ? static_cast<unsigned>(key(line, "seq", 0))
+                                        : bench_->link.seq;
+  bench_->link.seq = (seq + 1) & 0xff;
+  frame.frame.type = FrameTrigger;
+  frame.frame.field = static_cast<uint64_t>(key(line, "target", 0)) & TimeMask;
+  frame.frame.payload = (static_cast<unsigned>(key(line, "lines", 0)) & 0xf) | ((seq & 0xff) << 8);
+  frame.bad_crc = has(line, "crc") && line.keys.at("crc") == "bad";
+  const uint64_t first = link_cycle(line);
+  const uint64_t start = bench_->link.send(LinkPortUp, frame, first);
+  if (has(line, "at") && start != first) error("the port is busy at the time asked");
+  if (has(line, "name")) {
+    symbols_[line.keys.at("name")] =
+        static_cast<int64_t>(bench_->model.time_of_cycle(start));
+  }
+}
+
+// Pops the next frame the chip sent on the port and checks it.
+void Runner::do_linkexpect(const Line& line) {
+  allow(line, {"type", "field", "payload", "at", "timeout", "name", "mask"});
+  const int port = link_port(line);
+  std::deque<SeenFrame>& seen = bench_->link.ports[port].seen;
+  const uint64_t limit = bench_->cycle() + static_cast<uint64_t>(key(line, "timeout", 20000));
+  while (seen.empty() && bench_->cycle() < limit && !bench_->stopped()) bench_->step();
+  if (bench_->stopped()) return;
+  if (seen.empty()) {
+    error("no frame on " + line.words[1]);
+    return;
+  }
+  const SeenFrame frame = seen.front();
+  seen.pop_front();
+  const std::string text = std::string(frame_name(frame.frame.type)) + " field " +
+                           hex(frame.frame.field) + " payload " + hex(frame.frame.payload) +
+                           " at " + std::to_string(frame.time);
+  if (!frame.crc_good) error("bad CRC on " + text);
+  unsigned type = 0;
+  if (has(line, "type") && (!frame_type(line.keys.at("type"), &type) || type != frame.frame.type)) {
+    error("frame is " + text);
+  }
+  const uint64_t mask = static_cast<uint64_t>(key(line, "mask", static_cast<int64_t>(TimeMask)));
+  if (has(line, "field") &&
+      ((frame.frame.field ^ static_cast<uint64_t>(key(line, "field", 0))) & mask) != 0) {
+    error("frame is " + text);
+  }
+  if (has(line, "payload") && frame.frame.payload != static_cast<unsigned>(key(line, "payload", 0))) {
+    error("frame is " + text);
+  }
+  if (has(line, "at") && frame.time != (static_cast<uint64_t>(key(line, "at", 0)) & TimeMask)) {
+    error("frame is " + text);
+  }
+  if (has(line, "name")) symbols_[line.keys.at("name")] = static_cast<int64_t>(frame.time);
+}
+
+void Runner::do_linknone(const Line& line) {
+  allow(line, {"cycles"});
+  const int port = link_port(line);
+  bench_->run(static_cast<uint64_t>(key(line, "cycles", 0)));
+  const std::deque<SeenFrame>& seen = bench_->link.ports[port].seen;
+  if (!seen.empty()) {
+    error(std::string("unexpected ") + frame_name(seen.front().frame.type) + " at " +
+          std::to_string(seen.front().time));
+  }
+}
+
+void Runner::do_linkpeer(const Line& line, const std::string& verb) {
+  LinkPeer& peer = bench_->link;
+  if (verb == "linkvalid") {
+    allow(line, {"latency"});
+    const int port = link_port(line);
+    peer.ports[port].valid = value(line.words.at(2)) != 0;
+    peer.ports[port].latency = static_cast<unsigned>(key(line, "latency", peer.ports[port].latency));
+  } else if (verb == "linkword") {
+    allow(line, {"value", "at"});
+    peer.send_word(link_port(line), static_cast<uint16_t>(key(line, "value", 0)), link_cycle(line));
+  } else if (verb == "linkecho") {
+    allow(line, {"respond", "out", "in", "hold", "latency"});
+    peer.respond = key(line, "respond", 1) != 0;
+    peer.out_delay = static_cast<unsigned>(key(line, "out", peer.out_delay));
+    peer.in_delay = static_cast<unsigned>(key(line, "in", peer.in_delay));
+    peer.hold = static_cast<unsigned>(key(line, "hold", peer.hold));
+    peer.latency = static_cast<unsigned>(key(line, "latency", peer.latency));
+  } else if (verb == "linkmaster") {
+    allow(line, {"on", "interval", "time", "skew", "seq", "first"});
+    peer.master = key(line, "on", 1) != 0;
+    peer.interval = static_cast<uint32_t>(key(line, "interval", peer.interval));
+    if (has(line, "time")) {
+      peer.time_offset = key(line, "time", 0) - static_cast<int64_t>(bench_->cycle());
+    }
+    peer.beacon_skew = static_cast<int>(key(line, "skew", peer.beacon_skew));
+    peer.seq = static_cast<unsigned>(key(line, "seq", peer.seq)) & 0xff;
+    peer.next_beacon = bench_->cycle() + static_cast<uint64_t>(key(line, "first", 1));
+  } else if (verb == "linkignore") {
+    allow(line, {"types"});
+    const int port = link_port(line);
+    peer.ports[port].ignore = 0;
+    std::string names = has(line, "types") ? line.keys.at("types") : "";
+    size_t position = 0;
+    while (position < names.size()) {
+      const size_t comma = std::min(names.find(',', position), names.size());
+      unsigned type = 0;
+      if (!frame_type(names.substr(position, comma - position), &type)) {
+        error("unknown frame type " + names.substr(position, comma - position));
+        return;
+      }
+      peer.ports[port].ignore |= 1u << type;
+      position = comma + 1;
+    }
+  } else if (verb == "linkaligned") {
+    allow(line, {"offset"});
+    const uint64_t expected = (peer.peer_time(bench_->cycle()) +
+                               static_cast<uint64_t>(key(line, "offset", 0))) & TimeMask;
+    if (bench_->now() != expected) {
+      error("time base " + std::to_string(bench_->now()) + ", upstream master " +
+            std::to_string(expected));
+    }
+  } else {
+    allow(line, {});
+    peer.ports[link_port(line)].seen.clear();
   }
 }
 
