@@ -32,14 +32,22 @@ uint64_t LinkPeer::send(int port, const PeerFrame& frame, uint64_t first) {
   Port& state = ports[port];
   uint16_t words[LinkFrameWords];
   peer_words(frame, words);
-  const uint64_t start = std::max(first, state.free_from);
+  uint64_t start = first;
+  for (bool moved = true; moved;) {
+    moved = false;
+    const auto busy = state.words.lower_bound(start);
+    if (busy != state.words.end() && busy->first < start + LinkFrameWords) {
+      start = busy->first + 1;
+      moved = true;
+    }
+  }
   for (int index = 0; index < LinkFrameWords; ++index) {
     if (frame.cut_after >= 0 && index >= frame.cut_after) {
       state.valid_low[start + index] = true;
     }
     state.words[start + index] = words[index];
   }
-  state.free_from = start + LinkFrameWords;
+  state.free_from = std::max(state.free_from, start + LinkFrameWords);
   return start;
 }
 
@@ -54,24 +62,34 @@ void LinkPeer::send_word(int port, uint16_t word, uint64_t cycle) {
 void LinkPeer::answer(uint64_t cycle, unsigned echo_seq) {
   const uint64_t arrival = cycle + out_delay;
   const uint64_t wanted = arrival + hold + in_delay;
-  const uint64_t start = std::max(wanted, ports[LinkPortUp].free_from);
   PeerFrame reply;
   reply.frame.type = FrameEchoRsp;
   reply.frame.field = (echo_seq & 0xff) | ((latency & 0xff) << 8);
-  reply.frame.payload = static_cast<unsigned>(std::min<uint64_t>(start - in_delay - arrival, 0xffff));
-  send(LinkPortUp, reply, start);
+  reply.frame.payload = hold & 0xffff;
+  const uint64_t start = send(LinkPortUp, reply, wanted);
+  const uint64_t spent = std::min<uint64_t>(start - in_delay - arrival, 0xffff);
+  if (spent != hold) {
+    // the line was busy, so the reply carries the hold it really spent
+    reply.frame.payload = static_cast<unsigned>(spent);
+    uint16_t words[LinkFrameWords];
+    peer_words(reply, words);
+    for (int index = 0; index < LinkFrameWords; ++index) ports[LinkPortUp].words[start + index] = words[index];
+  }
   ++replies;
 }
 
 void LinkPeer::drive(uint64_t cycle, Inputs* in) {
   // beacons of an upstream master
   if (master && interval != 0 && cycle >= next_beacon) {
-    const uint64_t start = std::max(next_beacon + in_delay, ports[LinkPortUp].free_from);
     PeerFrame beacon;
     beacon.frame.type = FrameBeacon;
-    beacon.frame.field = (peer_time(start - in_delay) + static_cast<uint64_t>(beacon_skew)) & TimeMask;
     beacon.frame.payload = (seq & 0xff) << 8;
-    send(LinkPortUp, beacon, start);
+    const uint64_t start = send(LinkPortUp, beacon, next_beacon + in_delay);
+    // the field is the time at which the start word really left
+    beacon.frame.field = (peer_time(start - in_delay) + static_cast<uint64_t>(beacon_skew)) & TimeMask;
+    uint16_t words[LinkFrameWords];
+    peer_words(beacon, words);
+    for (int index = 0; index < LinkFrameWords; ++index) ports[LinkPortUp].words[start + index] = words[index];
     next_beacon += interval;
     ++beacons;
   }
