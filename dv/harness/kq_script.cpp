@@ -1411,7 +1411,7 @@ void Runner::do_linktrig(const Line& line) {
 
 // Pops the next frame the chip sent on the port and checks it.
 void Runner::do_linkexpect(const Line& line) {
-  allow(line, {"type", "field", "payload", "at", "timeout", "name", "mask"});
+  allow(line, {"type", "field", "payload", "payload_max", "at", "by", "timeout", "name", "mask"});
   const int port = link_port(line);
   std::deque<SeenFrame>& seen = bench_->link.ports[port].seen;
   const uint64_t limit = bench_->cycle() + static_cast<uint64_t>(key(line, "timeout", 20000));
@@ -1439,7 +1439,14 @@ void Runner::do_linkexpect(const Line& line) {
   if (has(line, "payload") && frame.frame.payload != static_cast<unsigned>(key(line, "payload", 0))) {
     error("frame is " + text);
   }
+  if (has(line, "payload_max") &&
+      frame.frame.payload > static_cast<unsigned>(key(line, "payload_max", 0))) {
+    error("frame is " + text);
+  }
   if (has(line, "at") && frame.time != (static_cast<uint64_t>(key(line, "at", 0)) & TimeMask)) {
+    error("frame is " + text);
+  }
+  if (has(line, "by") && frame.time > (static_cast<uint64_t>(key(line, "by", 0)) & TimeMask)) {
     error("frame is " + text);
   }
   if (has(line, "name")) symbols_[line.keys.at("name")] = static_cast<int64_t>(frame.time);
