@@ -16,7 +16,7 @@ model=(dv/model/kq_isa.cpp dv/model/kq_dsp.cpp dv/model/kq_model.cpp dv/model/kq
 bench=(dv/harness/kq_bench.cpp dv/harness/kq_axi.cpp dv/harness/kq_loader.cpp
   dv/harness/kq_script.cpp dv/harness/kq_random.cpp dv/harness/kq_latency.cpp
   dv/harness/kq_cover.cpp dv/harness/kq_harness.cpp dv/harness/kq_axi_slave.cpp
-  dv/harness/kq_link_peer.cpp)
+  dv/harness/kq_link_peer.cpp dv/harness/kq_random_link.cpp)
 headers=(dv/model/*.h dv/harness/*.h)
 
 fail() {

@@ -19,8 +19,8 @@ void usage() {
       "usage: kq_harness --test NAME [--seed N | --seeds FIRST:LAST] [--cases DIR]\n"
       "                  [--capture CHANNEL --capture-file FILE.npy] [--limit CYCLES]\n"
       "                  [--gaps 0|1] [--backpressure 0|1] [--verbose] [+verilator+...]\n"
-      "NAME is random, random_ro, random_cond, random_cap, latency, latency_cond or a .kqt file\n"
-      "in the cases folder.\n");
+      "NAME is random, random_ro, random_cond, random_cap, random_link, latency, latency_cond or\n"
+      "a .kqt file in the cases folder.\n");
 }
 
 bool parse_number(const std::string& text, uint64_t* value) {
@@ -93,7 +93,8 @@ int main(int argc, char** argv) {
 
   const std::string path = cases + "/" + test + ".kqt";
   const bool generated = test == "random" || test == "random_ro" || test == "random_cond" ||
-                         test == "random_cap" || test == "latency" || test == "latency_cond";
+                         test == "random_cap" || test == "random_link" || test == "latency" ||
+                         test == "latency_cond";
   if (!generated && !std::ifstream(path)) {
     printf("ERROR no test %s (looked for %s)\n", test.c_str(), path.c_str());
     return 2;
@@ -118,6 +119,8 @@ int main(int argc, char** argv) {
     if (test == "random" || test == "random_ro" || test == "random_cond" || test == "random_cap") {
       kq::run_random(&bench, test == "random_ro" || test == "random_cap", test == "random_cond",
                      test == "random_cap");
+    } else if (test == "random_link") {
+      kq::run_random_link(&bench);
     } else if (test == "latency" || test == "latency_cond") {
       kq::run_latency(&bench, test == "latency_cond");
     } else {

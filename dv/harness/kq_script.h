@@ -31,5 +31,6 @@ class Loader {
 int run_script(Bench* bench, const std::string& path);
 int run_random(Bench* bench, bool readout, bool conditioning = false, bool capture = false);
 int run_latency(Bench* bench, bool coefficients = false);
+int run_random_link(Bench* bench);
 
 }  // namespace kq
