@@ -342,6 +342,53 @@ void check_iir_integrator() {
   check(ok, "IIR integrator adds b x per sample at the state scale");
 }
 
+// CRC-16 with polynomial 0x1021 and initial value 0xffff gives 0x29b1 for
+// the bytes "123456789". The frame CRC runs over words, so the bytewise
+// value of "12345678" must equal the CRC of its four big-endian words.
+void check_link_crc() {
+  auto bytewise = [](const std::string& text) {
+    unsigned crc = LinkCrcInit;
+    for (unsigned char byte : text) {
+      crc ^= unsigned{byte} << 8;
+      for (int bit = 0; bit < 8; ++bit) {
+        crc = (crc & 0x8000) ? ((crc << 1) ^ LinkCrcPoly) & 0xffff : (crc << 1) & 0xffff;
+      }
+    }
+    return crc;
+  };
+  check(bytewise("123456789") == 0x29b1, "CRC-16 check value");
+  const uint16_t words[4] = {0x3132, 0x3334, 0x3536, 0x3738};
+  check(link_crc(words, 4) == bytewise("12345678"), "link CRC over words");
+}
+
+// A TRIGGER command accepted at C is a link edge in E = C + L_REG, and its
+// frame starts on DOWN in E + L_LINK_TX with T = E + TRIG_LATENCY.
+void check_link_trigger() {
+  Driver driver;
+  const uint64_t accepted = driver.write(RegLinkBase + RegLinkTrigger, 0x6);
+  const uint64_t edge = accepted + LReg;
+  uint16_t words[LinkFrameWords] = {};
+  uint64_t start = 0;
+  for (int cycle = 0; cycle < 40; ++cycle) {
+    if (driver.model.link_tx(LinkPortDown) != 0) {
+      start = driver.model.time_base();
+      break;
+    }
+    driver.step();
+  }
+  for (int index = 0; index < LinkFrameWords; ++index) {
+    words[index] = driver.model.link_tx(LinkPortDown);
+    driver.step();
+  }
+  check(start == edge + LLinkTx, "link TRIGGER frame start " + std::to_string(start));
+  check(words[0] == ((LinkStartMark << 4) | FrameTrigger), "link TRIGGER start word");
+  const uint64_t target = (uint64_t{words[1]} << 32) | (uint64_t{words[2]} << 16) | words[3];
+  check(target == edge + LinkTrigLatencyReset, "link TRIGGER target");
+  check(words[4] == 0x0006, "link TRIGGER payload");
+  check(words[5] == link_crc(words, LinkFrameWords - 1), "link TRIGGER CRC");
+  check(driver.read(RegLinkBase + RegLinkStatus) == 0x00010103, "link STATUS after a trigger");
+}
+
 int main() {
   check_stretch_table();
   check_sincos();
@@ -355,6 +402,8 @@ int main() {
   check_iir_integrator();
   check_barrier_timeout();
   check_rdo_cut();
+  check_link_crc();
+  check_link_trigger();
   printf("%s model self-test: %d checks, %d failed\n", failures ? "FAIL" : "PASS", checks, failures);
   return failures ? 1 : 0;
 }
