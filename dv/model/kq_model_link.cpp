@@ -370,7 +370,10 @@ void Model::link_lock_event(unsigned code, unsigned detail) {
   }
   link_lock_logged_ = true;
   link_log(LinkLaneLock, code, detail);
-  cover_code("link_lock_", code);
+  cover(code == ErrLinkRxLost  ? "link_lost_rx"
+        : code == ErrLinkRtt   ? "link_lost_rtt"
+        : code == ErrLinkBeacon ? "link_lost_beacon"
+                                : "link_lost_timeout");
 }
 
 void Model::link_leave_locked(bool logged) {
@@ -620,7 +623,8 @@ void Model::link_depart(int index, const LinkFrame& frame) {
     port.request_sent = true;
     port.last_request_sent = cycle_;
   }
-  cover(std::string("link_tx_") + (index == LinkPortUp ? "up_" : "down_") + frame_name(frame.type));
+  static const char* const names[] = {"", "beacon", "echo_req", "echo_rsp", "trigger"};
+  cover(std::string("link_tx_") + (index == LinkPortUp ? "up_" : "down_") + names[frame.type]);
 }
 
 // =============================================================================
