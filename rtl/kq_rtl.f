@@ -21,6 +21,10 @@ rtl/common/kq_sync2.sv
 rtl/common/kq_fifo.sv
 rtl/common/kq_ram_sp.sv
 rtl/common/kq_ram_1r1w.sv
+rtl/link/kq_link_crc.sv
+rtl/link/kq_link_rx.sv
+rtl/link/kq_link_tx.sv
+rtl/link/kq_link_port.sv
 rtl/fetch/kq_prog_fetch.sv
 rtl/fetch/kq_decode.sv
 rtl/issue/kq_issue.sv
@@ -28,6 +32,8 @@ rtl/issue/kq_barrier.sv
 rtl/nco/kq_sincos_rom.sv
 rtl/nco/kq_sincos.sv
 rtl/nco/kq_nco.sv
+rtl/env/kq_env_interp.sv
+rtl/env/kq_env_mix.sv
 rtl/env/kq_env.sv
 rtl/env/kq_env_mem.sv
 rtl/env/kq_env_host.sv
@@ -43,6 +49,8 @@ rtl/host/kq_host_regs.sv
 rtl/host/kq_reg_xbar.sv
 rtl/host/kq_mem_beat.sv
 rtl/host/kq_mem_gather.sv
+rtl/host/kq_mem_write.sv
+rtl/host/kq_mem_read.sv
 rtl/host/kq_mem_port.sv
 rtl/periph/kq_timebase.sv
 rtl/periph/kq_trigger.sv
