@@ -1555,6 +1555,12 @@ trigger line broken (section 12.6), because a trigger can have been missed
 while the chip was not locked. When CTRL.stop is set and a follower leaves
 LOCKED by one of the logged events, it also stops its channels (section 12.9).
 
+Only a CTRL write that changes CTRL.follower changes the state. A write that
+keeps it at one, for example to set CTRL.stop, is no restart. A chip that
+becomes master drops an ECHO_REQ still waiting on UP, and a follower that
+leaves LOCKED drops a BEACON still waiting on DOWN. Every frame of the UP port
+is handled with the role and state of its event cycle.
+
 12.4 Delay measurement
 ----------------------
 
@@ -1599,6 +1605,16 @@ the DELAY register and the follower goes to ALIGNING. In ALIGNING and LOCKED
 every accepted result is compared with the one that *D* was taken from, and a
 difference returns the follower to MEASURING with the count at one.
 
+The count is compared with ECHO_COUNT only when a result is accepted, so a
+follower that returns to MEASURING with the count at one takes *D* on a later
+result even when ECHO_COUNT is 1. TRIM is added when *D* is taken, and a TRIM
+write acts on the next delay taken. STATUS.odd, DELAY and RX_LATENCY all
+describe the result that *D* was taken from. A reply is matched with the
+outstanding request in its event cycle. The first request after ``rst_n``
+carries echo sequence number 0, and the numbers run on through restarts and
+role changes. The latency in a reply is the DOWN receive latency presented in
+the cycle before its start word is sent.
+
 12.5 Alignment and lock
 -----------------------
 
@@ -1625,7 +1641,9 @@ refused, and a START accepted in *C* >= *L* is judged against the new time
 base. When the load is taken, the follower is LOCKED from cycle *L* + 1 and
 takes its expected trigger sequence number from the BEACON's payload. When it
 is refused, the follower stays in ALIGNING and uses the next good BEACON, so a
-running schedule never sees its time base jump.
+running schedule never sees its time base jump. The event queue must be empty
+in the event cycle of the BEACON, and a request is dropped when the follower
+leaves ALIGNING before cycle *L*.
 
 In LOCKED, the start word of every good BEACON must arrive in the cycle in
 which the time base reads *t* + *D*. Otherwise the lock is lost (code
@@ -1697,6 +1715,13 @@ starts later on a line that is still marked halts in its start cycle *S*. A
 mark stays until the host writes one to its bit. A clear and a new mark in the
 same cycle leave the bit set. So a chip that lost a trigger never resumes on a
 later one, which would leave it one trigger period behind the other chips.
+A SYNC halts on a set BROKEN bit whatever the current source of its line, and
+in the cycle of its timeout a set bit gives ``SYNC_BROKEN``.
+
+The room in the DOWN trigger queue and in the event queue is judged with their
+contents at the start of the decision cycle. A frame whose start word is sent
+in that cycle and an entry that fires in it still count, and an entry is free
+from the cycle after it fired.
 
 12.7 Transmit order
 -------------------
