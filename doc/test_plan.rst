@@ -137,6 +137,9 @@ log records with the model, and fails on any assertion of the bound checkers.
    * - ``link_port``
      - Two chip link ports back to back through a line with bit flips and
        receive valid drops (section 2.1).
+   * - ``top_link_*``, ``top_random_link``
+     - The chip link of one chip against the model, with a link peer on both
+       ports (section 2.2).
 
 2.1 Link port
 -------------
@@ -163,6 +166,81 @@ when any of its counters of frame kinds, faults and order cases stays below
 
 A reply waits at most two frame slots, so the hold never saturates at 0xffff
 in this bench, and its saturation is checked by neither simulation nor proof.
+
+2.2 Chip link at the top
+------------------------
+
+The link tests run one chip against the model with the link peer of the
+testbench (its README describes the peer). The model predicts both transmit
+words in every cycle, so every frame, its ready cycle and its order are
+compared, and each test also checks the frames it expects in writing. The
+tests and what each one checks are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Checks
+   * - ``top_link_frames``
+     - Every frame type on DOWN (``LINK_FRAME``), bad CRCs and flipped bits
+       (``LINK_CRC``, CRC_ERRORS), ECHO_RSP after L_LINK_ECHO with the hold, a
+       reply held by a BEACON, a reply replaced behind a BEACON and a TRIGGER
+       and sent first after the TRIGGER, cut frames, stray words, a start mark
+       inside a frame, and the unused UP port of a master.
+   * - ``top_link_lock``
+     - DOWN to MEASURING to ALIGNING to LOCKED, the delay and latencies taken,
+       and the time base equal to the upstream master's after the load.
+   * - ``top_link_states``
+     - Every state change of the specification's table with its record
+       (``LINK_RTT`` from ALIGNING and LOCKED, ``LINK_BEACON``,
+       ``LINK_TIMEOUT``, ``LINK_RX_LOST``), restarts in DOWN and MEASURING,
+       role changes, and on UP ``LINK_FRAME``, ``LINK_CRC`` and
+       ``LINK_UNLOCKED`` with its broken marks.
+   * - ``top_link_delay``
+     - Each ``LINK_ECHO`` case (other number, saturated hold, RTT below the
+       latencies, nothing outstanding), an abandoned request, the delay from
+       odd and even RTT - *r_up* - *r_down*, with TRIM of -3 and +5.
+   * - ``top_link_triggers``
+     - A TRIGGER at T = *t_a* + L_LINK_DELIVER resuming a SYNC in the last
+       cycle before its timeout, and one cycle later ``LINK_LATE`` with a
+       SYNC already waiting (halt at *B* + L_LINK_BREAK) and one reached later
+       (halt at *S*), ``LINK_GAP`` from a TRIGGER and from a BEACON,
+       ``LINK_EVENT_FULL``, forwarding after L_LINK_FWD and ``LINK_TX_FULL``
+       of a follower whose DOWN line is shared with echo replies.
+   * - ``top_link_master``
+     - TRIGGER command and pin edges of link-sourced lines sent after
+       L_LINK_TX with T = *E* + L_LINK, channels resuming at *T* and not at
+       the pin edge, edges on every line in one cycle as one frame, a pin
+       edged every two cycles filling the DOWN queue (``LINK_TX_FULL``), a
+       full event queue, and a pin ringing for 300 cycles with BEACONs and
+       echo replies leaving within two frame slots.
+   * - ``top_link_align``
+     - START accepted in *L* - 3, *L* - 2, *L* - 1 and *L* of a time-base
+       load (``START_ALIGN`` in the two middle cases, the load refused in the
+       first), and a BEACON that arrives while a channel runs.
+   * - ``top_link_stop``
+     - ``LINK_STOP`` with the busy channel stopped in *X* + L_LINK_STOP and a
+       waiting SYNC halted, a restart from LOCKED that stops nothing, a stop
+       on a timeout, and CTRL.stop clear.
+   * - ``top_link_restart``
+     - A restart with entries in the event queue and frames on DOWN, which
+       stay, a register access right after it, and ``rst_n`` with frames on
+       both lines followed by an access in the first cycle after it.
+   * - ``top_link_regs``
+     - Reset values, every range refusal, SOURCE locked by a waiting SYNC,
+       BROKEN W1C, source 16 in LOG_INFO and LOG_STICKY, and a DROPS clear
+       in the cycle of an increment.
+   * - ``top_random_link``
+     - Eight seeds of random link traffic, SYNCs on link-sourced lines and
+       host accesses, on a follower or a master.
+
+Until ``kq_top`` has the link ports, these tests run against the model only
+on the loopback build, where they check their written expectations, and
+fail in the Verilator build. The model counters ``link_align_queue_busy``
+(a BEACON in ALIGNING while the event queue holds an entry) and
+``link_request_replaced`` (an ECHO_REQ replaced before it left) are not
+reached by any test, so they are not in the cover list.
 
 3 Formal proofs
 ===============
@@ -433,6 +511,12 @@ same run.
        conditioned RF and DC pulses.
      - 18
      - none
+   * - ``link_``
+     - Frames sent and received, echo results and the delay, lock events,
+       loads, gaps, marks, stops, master edges, fired entries and the
+       transmit order cases. Counted on the loopback build only so far.
+     - 56
+     - none on the loopback build
 
 5 Corner cases
 ==============
