@@ -514,8 +514,10 @@ same run.
    * - ``link_``
      - Frames sent and received, echo results and the delay, lock events,
        loads, gaps, marks, stops, master edges, fired entries and the
-       transmit order cases. Counted on the loopback build only so far.
-     - 56
+       transmit order cases, and the 16 ``log_`` and ``halt_`` points of
+       the link codes, ``SYNC_BROKEN`` and ``START_ALIGN``. Counted on the
+       loopback build only so far.
+     - 39 + 16
      - none on the loopback build
 
 5 Corner cases
