@@ -326,6 +326,10 @@ full netlist count as failed when they cannot run.
   it is not known yet which side is wrong. `random_cap` seed 39: the model
   places the MEM_LOCKED records of several refused beats of one burst in one
   cycle and counts drops that the RTL does not make.
+* The chip link tests (`top_link_*` and `top_random_link`) fail, because
+  `kq_top` does not have the link ports yet. They have passed only on the
+  loopback build, which checks their written expectations against the model
+  and not the RTL.
 * The capture interrupt causes are not compared by the top-level model, and
   the effect of turning a raw stream off in the middle of a window is not
   specified, so the random capture test only turns streams on.
