@@ -46,8 +46,9 @@ void frame_words(const LinkFrame& frame, uint16_t words[LinkFrameWords]) {
 // Receive ports
 // =============================================================================
 
+// The first cycle after rst_n rises still shows reset outputs, but its
+// inputs are registered, so they are taken here.
 void Model::link_input(int port_index, uint16_t word, bool valid, unsigned latency) {
-  if (in_reset_) return;
   LinkPort& port = link_.ports[port_index];
   port.latency = latency & 0xff;
   port.rx_word = word;
