@@ -73,7 +73,9 @@ void LinkPeer::answer(uint64_t cycle, unsigned echo_seq) {
     reply.frame.payload = static_cast<unsigned>(spent);
     uint16_t words[LinkFrameWords];
     peer_words(reply, words);
-    for (int index = 0; index < LinkFrameWords; ++index) ports[LinkPortUp].words[start + index] = words[index];
+    for (int index = 0; index < LinkFrameWords; ++index) {
+      ports[LinkPortUp].words[start + index] = words[index];
+    }
   }
   ++replies;
 }
@@ -86,10 +88,13 @@ void LinkPeer::drive(uint64_t cycle, Inputs* in) {
     beacon.frame.payload = (seq & 0xff) << 8;
     const uint64_t start = send(LinkPortUp, beacon, next_beacon + in_delay);
     // the field is the time at which the start word really left
-    beacon.frame.field = (peer_time(start - in_delay) + static_cast<uint64_t>(beacon_skew)) & TimeMask;
+    const uint64_t skew = static_cast<uint64_t>(beacon_skew);
+    beacon.frame.field = (peer_time(start - in_delay) + skew) & TimeMask;
     uint16_t words[LinkFrameWords];
     peer_words(beacon, words);
-    for (int index = 0; index < LinkFrameWords; ++index) ports[LinkPortUp].words[start + index] = words[index];
+    for (int index = 0; index < LinkFrameWords; ++index) {
+      ports[LinkPortUp].words[start + index] = words[index];
+    }
     next_beacon += interval;
     ++beacons;
   }

@@ -106,7 +106,8 @@ void RandomLink::setup() {
   write_reg(RegLinkBase + RegLinkEchoCount, 1 + static_cast<uint32_t>(pick(4)));
   write_reg(RegLinkBase + RegLinkBeaconTimeout, 3000 + static_cast<uint32_t>(pick(3000)));
   write_reg(RegLinkBase + RegLinkTrigLatency, LLinkMin + static_cast<uint32_t>(pick(300)));
-  write_reg(RegLinkBase + RegLinkBeaconInterval, chance(30) ? 0 : 256 + static_cast<uint32_t>(pick(500)));
+  const uint32_t interval = chance(30) ? 0 : 256 + static_cast<uint32_t>(pick(500));
+  write_reg(RegLinkBase + RegLinkBeaconInterval, interval);
   write_reg(RegTriggerBase + RegTrigSource, source_);
   load_programs();
   printf("random_link: %s, hop %u, latencies %u and %u, hold %u, source lines 0x%x\n",

@@ -582,7 +582,8 @@ void Model::link_transmit(int index) {
     if (other_ready) cover("link_trigger_first");
   } else if (port.reply_waiting) {
     frame = port.reply;
-    frame.payload = static_cast<unsigned>(std::min<uint64_t>(cycle_ - port.reply_arrival, LinkHoldMax));
+    const uint64_t hold = std::min<uint64_t>(cycle_ - port.reply_arrival, LinkHoldMax);
+    frame.payload = static_cast<unsigned>(hold);
     frame.field |= uint64_t{port.latency} << 8;
     port.reply_waiting = false;
   } else if (port.request_waiting) {
