@@ -164,6 +164,7 @@ class Model {
   void set_covering(bool covering) { covering_ = covering; }
   unsigned link_state() const { return link_.follower ? link_.state : LinkLocked; }
   bool link_follower() const { return link_.follower; }
+  unsigned link_fired() const { return link_.fire; }
   size_t log_count() const { return log_fifo_.size() - pending_pops_; }
   uint64_t cycle_at_time(uint64_t time) const;
   std::string describe(int channel) const;

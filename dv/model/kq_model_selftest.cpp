@@ -3,6 +3,7 @@
 // =============================================================================
 
 #include <cmath>
+#include <deque>
 #include <cstdio>
 #include <string>
 #include <vector>
@@ -389,6 +390,89 @@ void check_link_trigger() {
   check(driver.read(RegLinkBase + RegLinkStatus) == 0x00010103, "link STATUS after a trigger");
 }
 
+// Three chips in a chain with hops of D = 20: the followers lock to the
+// master's time base in turn, and a link trigger with the least L_LINK of
+// the specification's example (115) fires on every chip in the same cycle.
+void check_link_chain() {
+  constexpr int Chips = 3;
+  constexpr unsigned Hop = 15;
+  constexpr unsigned Latency[Chips] = {3, 5, 5};
+  constexpr unsigned LeastLatency = 115;
+  std::vector<Model> chips(Chips);
+  std::vector<std::deque<uint16_t>> down(Chips - 1);
+  std::vector<std::deque<uint16_t>> up(Chips - 1);
+  for (int hop = 0; hop + 1 < Chips; ++hop) {
+    down[hop].assign(Hop + Latency[hop + 1], 0);
+    up[hop].assign(Hop + Latency[hop], 0);
+  }
+  auto step = [&](bool rst_n) {
+    for (int hop = 0; hop + 1 < Chips; ++hop) {
+      down[hop].push_back(chips[hop].link_tx(LinkPortDown));
+      up[hop].push_back(chips[hop + 1].link_tx(LinkPortUp));
+      chips[hop].link_input(LinkPortDown, up[hop].front(), rst_n, Latency[hop]);
+      chips[hop + 1].link_input(LinkPortUp, down[hop].front(), rst_n, Latency[hop + 1]);
+      down[hop].pop_front();
+      up[hop].pop_front();
+    }
+    for (Model& chip : chips) {
+      for (int input = 0; input < NumInputs; ++input) chip.adc_input(input, 0, 0, false);
+      chip.end_cycle(rst_n, 0);
+      chip.begin_cycle();
+    }
+  };
+  auto write = [&](int index, uint32_t address, uint32_t data) {
+    const int ticket = chips[index].reg_write(address, data, 0xf);
+    RegResult result;
+    while (!chips[index].reg_result(ticket, &result)) step(true);
+    check(result.resp == RespOkay, "link chain write " + std::to_string(address));
+  };
+  for (Model& chip : chips) chip.begin_cycle();
+  for (int cycle = 0; cycle < 4; ++cycle) step(false);
+
+  for (int index = 0; index < Chips; ++index) {
+    write(index, RegLinkBase + RegLinkBeaconInterval, 300);
+    write(index, RegTriggerBase + RegTrigSource, 1);
+    if (index == 0) continue;
+    write(index, RegLinkBase + RegLinkEchoInterval, 256);
+    write(index, RegLinkBase + RegLinkEchoCount, 2);
+    write(index, RegLinkBase + RegLinkCtrl, 1);
+  }
+  auto all_locked = [&] {
+    for (const Model& chip : chips) {
+      if (chip.link_state() != LinkLocked) return false;
+    }
+    return true;
+  };
+  for (int cycle = 0; cycle < 6000 && !all_locked(); ++cycle) step(true);
+  check(all_locked(), "link chain followers locked");
+  step(true);
+  for (int index = 1; index < Chips; ++index) {
+    check(chips[index].time_base() == chips[0].time_base(),
+          "link chain time base of chip " + std::to_string(index));
+  }
+
+  write(0, RegLinkBase + RegLinkTrigLatency, LeastLatency);
+  write(0, RegLinkBase + RegLinkTrigger, 1);
+  int fired = 0;
+  for (int cycle = 0; cycle < 400; ++cycle) {
+    bool any = false;
+    bool every = true;
+    for (const Model& chip : chips) {
+      any |= chip.link_fired() != 0;
+      every &= chip.link_fired() == 1 && chip.time_base() == chips[0].time_base();
+    }
+    if (any) {
+      check(every, "link chain trigger fires on every chip in one cycle");
+      ++fired;
+    }
+    step(true);
+  }
+  check(fired == 1, "link chain trigger fired once, seen " + std::to_string(fired));
+  for (int index = 0; index < Chips; ++index) {
+    check(chips[index].log_count() == 0, "link chain chip " + std::to_string(index) + " logged");
+  }
+}
+
 int main() {
   check_stretch_table();
   check_sincos();
@@ -404,6 +488,7 @@ int main() {
   check_rdo_cut();
   check_link_crc();
   check_link_trigger();
+  check_link_chain();
   printf("%s model self-test: %d checks, %d failed\n", failures ? "FAIL" : "PASS", checks, failures);
   return failures ? 1 : 0;
 }
