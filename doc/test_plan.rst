@@ -190,7 +190,9 @@ tests and what each one checks are listed below.
        inside a frame, and the unused UP port of a master.
    * - ``top_link_lock``
      - DOWN to MEASURING to ALIGNING to LOCKED, the delay and latencies taken,
-       and the time base equal to the upstream master's after the load.
+       the time base equal to the upstream master's after the load, and the
+       BEACONs of a LOCKED follower with the number they announce before and
+       after its first TRIGGER.
    * - ``top_link_states``
      - Every state change of the specification's table with its record
        (``LINK_RTT`` from ALIGNING and LOCKED, ``LINK_BEACON``,
