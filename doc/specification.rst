@@ -1545,10 +1545,13 @@ ALIGNING     an echo result differs                                      MEASURI
 LOCKED       an echo result differs                                      MEASURING    ``LINK_RTT``
 LOCKED       a BEACON arrives off its expected cycle                     MEASURING    ``LINK_BEACON``
 LOCKED       no good BEACON for BEACON_TIMEOUT cycles                    MEASURING    ``LINK_TIMEOUT``
-not DOWN     restart command, or CTRL.follower written with one          MEASURING
-DOWN         restart command, or CTRL.follower written with one          DOWN
-any          CTRL.follower written with zero                             master
+not DOWN     restart command, or CTRL.follower changed to one            MEASURING
+DOWN         restart command, or CTRL.follower changed to one            DOWN
+any          CTRL.follower changed to zero                               master
 ===========  ==========================================================  ===========  ================
+
+A CTRL write that leaves CTRL.follower unchanged only sets CTRL.stop. A
+master reads LOCKED, so a master that is made a follower leaves LOCKED.
 
 Leaving LOCKED never changes the time base. It marks every link-sourced
 trigger line broken (section 12.6), because a trigger can have been missed
@@ -1595,8 +1598,14 @@ modulo 2^16, with TRIM signed. STATUS.odd is set when RTT - *r_up* - *r_down*
 is odd. A relock that moves one elastic buffer changes *D* by exactly that
 move, and TRIM holds only a fixed asymmetry of the two directions. A reply
 with no request outstanding, with another sequence number, with a saturated
-hold, or with RTT below *r_up* + *r_down* is dropped and logged
+hold or echo count, or with RTT below *r_up* + *r_down* is dropped and logged
 (``LINK_ECHO``).
+
+The requester takes a request as sent in the cycle in which it hands it to the
+port, L_LINK_PUSH cycles before its ready cycle. A reply that arrives after the
+next request was handed over is therefore dropped, even while that request
+still waits in the port. TRIM is added when the delay is taken, so a TRIM
+write counts from the next delay taken.
 
 In MEASURING the follower counts equal results in a row. An abandoned request
 sets the count to zero, and a result that differs from the previous one sets
@@ -1635,7 +1644,8 @@ state and takes it only when the chip is idle in that cycle: no channel busy,
 no prime in flight, no accepted START waiting for its start cycle and no
 readout window open. A START whose write is accepted in cycle *C* = *L* - 2 or
 *L* - 1 was timed against the old time base and is refused when the load is
-taken (code ``START_ALIGN``, logged in *C* + L_REG like every refusal). A
+taken (code ``START_ALIGN``, logged in *C* + L_REG like every refusal), and
+that code is logged even when another refusal applies as well. A
 START accepted in *C* = *L* - 3 or earlier makes the chip busy, so the load is
 refused, and a START accepted in *C* >= *L* is judged against the new time
 base. When the load is taken, the follower is LOCKED from cycle *L* + 1 and
@@ -1644,6 +1654,12 @@ is refused, the follower stays in ALIGNING and uses the next good BEACON, so a
 running schedule never sees its time base jump. The event queue must be empty
 in the event cycle of the BEACON, and a request is dropped when the follower
 leaves ALIGNING before cycle *L*.
+
+A good BEACON that arrives while a requested load is still unanswered is
+ignored. A follower that leaves ALIGNING in cycle *L* - 2 or earlier withdraws
+its request. A load that is taken after the follower has left ALIGNING does not
+lock it, and the time base then holds the loaded value, which is the value it
+would have held when locked.
 
 In LOCKED, the start word of every good BEACON must arrive in the cycle in
 which the time base reads *t* + *D*. Otherwise the lock is lost (code
@@ -1692,10 +1708,23 @@ in cycle *a* + L_LINK_CHECK as follows.
   late (``LINK_LATE``). When the event queue is full it is dropped
   (``LINK_EVENT_FULL``). A dropped trigger marks the lines broken.
 
+The time *t_a* is taken as the time base in cycle *a* + L_LINK_CHECK - 1
+minus (L_LINK_CHECK - 1). Without a load in between this is the time base in cycle
+*a*, and for a TRIGGER that arrived before the alignment load it is the time
+that the loaded time base gives for cycle *a*.
+
+A DOWN trigger queue has room when the port does not report it full and fewer
+than two TRIGGER frames are counted in it. A frame is counted from the cycle in
+which it is accepted or forwarded until its last word has left the port, so a
+frame accepted in the cycle after another is judged correctly although the
+port has not yet seen the first. While a frame is on the line, a trigger can
+therefore be refused although the port has already freed the frame's slot.
+
 A good BEACON that arrives while the follower is LOCKED also carries the
 sender's next trigger sequence number. When it differs from the expected one,
 the gap is logged (``LINK_GAP``), the lines are marked broken and the expected
-number is taken from the BEACON. So a lost TRIGGER is found even when no later
+number is taken from the BEACON. A BEACON off its expected cycle is not
+checked for a gap, because the lock is lost. So a lost TRIGGER is found even when no later
 TRIGGER follows it.
 
 The event queue holds four entries, each with a target *T* and a line mask.
@@ -1713,7 +1742,11 @@ that is link-sourced in that cycle. A SYNC on a broken line halts its channel
 SYNC's start cycle, unless it took an edge before that cycle. A SYNC that
 starts later on a line that is still marked halts in its start cycle *S*. A
 mark stays until the host writes one to its bit. A clear and a new mark in the
-same cycle leave the bit set. So a chip that lost a trigger never resumes on a
+same cycle leave the bit set. The mark reaches the trigger unit in *B* + 1 and
+the channels see the BROKEN bit from *B* + 2, which sets L_LINK_BREAK to 3.
+When the halt falls in the cycle of the SYNC's timeout, the code is
+``SYNC_BROKEN``. A BROKEN bit halts a SYNC on its line whatever the line's
+source, so the host clears it when it returns a line to its pin. So a chip that lost a trigger never resumes on a
 later one, which would leave it one trigger period behind the other chips.
 A SYNC halts on a set BROKEN bit whatever the current source of its line, and
 in the cycle of its timeout a set bit gives ``SYNC_BROKEN``.
@@ -1800,7 +1833,7 @@ L_LINK_VALID    2       change of a receive valid to its event cycle
 L_LINK_PUSH     2       BEACON or ECHO_REQ interval point to its ready cycle
 L_LINK_EDGE     2       master link edge *E* to its accept or drop
 L_LINK_STOP     3       lock-loss event to the stop of the channels
-L_LINK_BREAK    2       broken mark to the first SYNC halt it causes
+L_LINK_BREAK    3       broken mark to the first SYNC halt it causes
 L_LINK_WAIT     23      ready cycle of a TRIGGER to its latest start
 L_LINK_MIN      16      least TRIG_LATENCY value
 ==============  ======  ===================================================================
@@ -1817,6 +1850,10 @@ beacon timeout                                               as in section 12.5
 master link edge in cycle *E*, accepted or dropped           *E* + L_LINK_EDGE
 restart command or CTRL write in cycle *C*                   *C* + L_REG
 ===========================================================  ===================================
+
+A state change acts on the events of its event cycle, and the state field of
+STATUS shows it from the next cycle. A follower whose load is taken in cycle *L*
+handles the frames of event cycle *L* + 1 as LOCKED.
 
 12.11 Restart and reset
 -----------------------
