@@ -1558,9 +1558,7 @@ trigger line broken (section 12.6), because a trigger can have been missed
 while the chip was not locked. When CTRL.stop is set and a follower leaves
 LOCKED by one of the logged events, it also stops its channels (section 12.9).
 
-Only a CTRL write that changes CTRL.follower changes the state. A write that
-keeps it at one, for example to set CTRL.stop, is no restart. A chip that
-becomes master drops an ECHO_REQ still waiting on UP, and a follower that
+A chip that becomes master drops an ECHO_REQ still waiting on UP, and a follower that
 leaves LOCKED drops a BEACON still waiting on DOWN. Every frame of the UP port
 is handled with the role and state of its event cycle.
 
@@ -1616,8 +1614,7 @@ difference returns the follower to MEASURING with the count at one.
 
 The count is compared with ECHO_COUNT only when a result is accepted, so a
 follower that returns to MEASURING with the count at one takes *D* on a later
-result even when ECHO_COUNT is 1. TRIM is added when *D* is taken, and a TRIM
-write acts on the next delay taken. STATUS.odd, DELAY and RX_LATENCY all
+result even when ECHO_COUNT is 1. STATUS.odd, DELAY and RX_LATENCY all
 describe the result that *D* was taken from. A reply is matched with the
 outstanding request in its event cycle. The first request after ``rst_n``
 carries echo sequence number 0, and the numbers run on through restarts and
@@ -1748,13 +1745,9 @@ When the halt falls in the cycle of the SYNC's timeout, the code is
 ``SYNC_BROKEN``. A BROKEN bit halts a SYNC on its line whatever the line's
 source, so the host clears it when it returns a line to its pin. So a chip that lost a trigger never resumes on a
 later one, which would leave it one trigger period behind the other chips.
-A SYNC halts on a set BROKEN bit whatever the current source of its line, and
-in the cycle of its timeout a set bit gives ``SYNC_BROKEN``.
 
-The room in the DOWN trigger queue and in the event queue is judged with their
-contents at the start of the decision cycle. A frame whose start word is sent
-in that cycle and an entry that fires in it still count, and an entry is free
-from the cycle after it fired.
+An event queue entry that fires in the cycle of a decision still counts, and
+it is free from the next cycle.
 
 12.7 Transmit order
 -------------------

@@ -311,6 +311,7 @@ void Model::end_cycle(bool rst_n, unsigned trig) {
     }
   }
 
+  link_.time_before = time_;
   ++cycle_;
   time_ = (time_ + 1) & TimeMask;
   if (link_.load_now) {
@@ -363,15 +364,16 @@ bool Model::start_command(uint32_t command) {
   if (view.cycle != accept_cycle + 1) {
     errors_.push_back("START judged in a cycle the model has no record of");
   }
-  if ((view.busy & mask) != 0) {
-    log_event(SrcTimebase, ErrStartBusy, mask);
-    return false;
-  }
-
-  // timed against the time base before an alignment load
+  // timed against the time base before an alignment load, ahead of every
+  // other refusal
   if (start_meets_load(accept_cycle)) {
     log_event(SrcTimebase, ErrStartAlign, mask);
     cover("link_start_align");
+    return false;
+  }
+
+  if ((view.busy & mask) != 0) {
+    log_event(SrcTimebase, ErrStartBusy, mask);
     return false;
   }
 

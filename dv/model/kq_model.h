@@ -523,6 +523,8 @@ class Model {
   void link_lock_event(unsigned code, unsigned detail);
   void link_mark_broken();
   void link_restart();
+  void link_withdraw_load();
+  size_t link_trigger_count() const;
   void link_write(uint32_t offset, uint32_t data);
   unsigned link_refusal(uint32_t offset, uint32_t data) const;
   uint32_t link_read(uint32_t offset, RegResult* result);

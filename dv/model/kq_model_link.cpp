@@ -175,9 +175,8 @@ void Model::link_valid_events() {
         const bool was_locked = link_.state == LinkLocked;
         link_lock_event(ErrLinkRxLost, 0);
         if (was_locked) link_leave_locked(true);
+        link_withdraw_load();
         link_.state = LinkDown;
-        link_.load_pending = false;
-        link_.load_now_lock = false;
       }
     }
   }
@@ -241,6 +240,7 @@ void Model::link_echo_reply(const LinkReceived& frame) {
   const int64_t rtt = static_cast<int64_t>(frame.echo_count) - hold;
   const bool saturated = hold >= LinkHoldMax;
   if (!link_.outstanding || seq != link_.outstanding_seq || saturated ||
+      frame.echo_count >= LinkHoldMax ||
       rtt < static_cast<int64_t>(frame.latency + down)) {
     link_log(LinkLaneUpRx, ErrLinkEcho, seq | (saturated ? HoldSaturatedFlag : 0));
     return;
@@ -284,11 +284,21 @@ void Model::link_echo_reply(const LinkReceived& frame) {
 }
 
 void Model::link_enter_measuring(unsigned result_count) {
+  link_withdraw_load();
   link_.state = LinkMeasuring;
   link_.echo_base = std::max(cycle_, link_.echo_write);
   link_.equal_count = result_count;
-  link_.load_pending = false;
-  link_.load_now_lock = false;
+}
+
+// A request made in L - 2 or earlier is withdrawn. A later one still reaches
+// the time base, which may load without locking the follower.
+void Model::link_withdraw_load() {
+  if (!link_.load_pending) return;
+  if (cycle_ + 2 <= link_.load_cycle) {
+    link_.load_pending = false;
+  } else {
+    link_.load_locks = false;
+  }
 }
 
 // =============================================================================
@@ -311,7 +321,7 @@ void Model::link_beacon(const LinkReceived& frame) {
   }
   if (link_.state != LinkLocked) return;
 
-  const uint64_t arrival_time = (time_ - LLinkCheck) & TimeMask;
+  const uint64_t arrival_time = (link_.time_before - (LLinkCheck - 1)) & TimeMask;
   const uint64_t expected = (sent + link_.delay) & TimeMask;
   if (arrival_time != expected) {
     link_lock_event(ErrLinkBeacon, static_cast<unsigned>((arrival_time - expected) & 0xffff));
@@ -333,7 +343,8 @@ void Model::link_beacon(const LinkReceived& frame) {
 void Model::link_alignment() {
   if (!link_.load_pending || cycle_ != link_.load_cycle) return;
   link_.load_pending = false;
-  if (!link_.follower || link_.state != LinkAligning) return;
+  const bool locks = link_.load_locks && link_.follower && link_.state == LinkAligning;
+  link_.load_locks = true;
   bool idle = true;
   for (int channel = 0; channel < NumChannels; ++channel) idle &= !busy(channel);
   for (int input = 0; input < NumInputs; ++input) idle &= !inputs_[input].window.active;
@@ -342,8 +353,9 @@ void Model::link_alignment() {
     return;
   }
   link_.load_now = true;
-  link_.load_now_lock = true;
+  link_.load_now_lock = locks;
   link_.lock_at = cycle_ + 1;
+  if (!locks) cover("link_load_without_lock");
   link_.loads_taken.push_back(cycle_);
   if (link_.loads_taken.size() > 4) link_.loads_taken.erase(link_.loads_taken.begin());
   cover("link_load_taken");
@@ -402,10 +414,9 @@ void Model::link_restart() {
   if (link_.ports[LinkPortUp].valid_seen) {
     link_enter_measuring(0);
   } else {
+    link_withdraw_load();
     link_.state = LinkDown;
     link_.equal_count = 0;
-    link_.load_pending = false;
-    link_.load_now_lock = false;
   }
   cover("link_restart");
 }
@@ -434,7 +445,7 @@ void Model::link_trigger(const LinkReceived& frame) {
 
   // forward
   LinkPort& down = link_.ports[LinkPortDown];
-  if (down.triggers.size() >= static_cast<size_t>(LinkTrigQueueDepth)) {
+  if (link_trigger_count() >= static_cast<size_t>(LinkTrigQueueDepth)) {
     link_log(LinkLaneTx, ErrLinkTxFull, detail | FollowerTxFlag);
     ++link_drops_add_;
     cover("link_tx_full_follower");
@@ -443,7 +454,7 @@ void Model::link_trigger(const LinkReceived& frame) {
   }
 
   // delivery
-  const uint64_t arrival_time = (time_ - LLinkCheck) & TimeMask;
+  const uint64_t arrival_time = (link_.time_before - (LLinkCheck - 1)) & TimeMask;
   const int64_t margin = signed48(target - arrival_time);
   if (margin < LLinkDeliver) {
     link_log(LinkLaneDrop, ErrLinkLate, detail);
@@ -481,7 +492,7 @@ void Model::link_master_edges() {
     const LinkEdge edge = link_.edges.front();
     link_.edges.pop_front();
     LinkPort& down = link_.ports[LinkPortDown];
-    if (down.triggers.size() >= static_cast<size_t>(LinkTrigQueueDepth) ||
+    if (link_trigger_count() >= static_cast<size_t>(LinkTrigQueueDepth) ||
         link_.events.size() >= static_cast<size_t>(LinkEventDepth)) {
       link_log(LinkLaneTx, ErrLinkTxFull, edge.lines << 8);
       ++link_drops_add_;
@@ -514,6 +525,13 @@ void Model::link_fire() {
   if (together > 1) cover("link_fire_together");
 }
 
+// TRIGGER frames counted in the DOWN queue, each until its last word left
+size_t Model::link_trigger_count() const {
+  const LinkPort& down = link_.ports[LinkPortDown];
+  const bool on_line = down.trigger_on_line && cycle_ <= down.trigger_until;
+  return down.triggers.size() + (on_line ? 1 : 0);
+}
+
 bool Model::link_edge(unsigned line) const {
   if ((link_.source >> line) & 1) return ((link_.fire >> line) & 1) != 0;
   const Trigger& trigger = triggers_[line];
@@ -542,16 +560,29 @@ void Model::link_pushes() {
     link_.replies.pop_front();
   }
 
-  // echo requests while not DOWN
+  // Echo requests while not DOWN count as sent when handed to the port,
+  // L_LINK_PUSH cycles before they are ready.
   LinkPort& up = link_.ports[LinkPortUp];
-  if (link_.follower && link_.state != LinkDown && link_.echo_interval != 0 &&
-      cycle_ >= link_.echo_base + LLinkPush &&
-      (cycle_ - link_.echo_base - LLinkPush) % link_.echo_interval == 0) {
+  if (up.request_pushed && cycle_ >= up.request_ready) {
     if (up.request_waiting) cover("link_request_replaced");
     up.request_waiting = true;
-    up.request.type = FrameEchoReq;
-    up.request.field = link_.echo_seq;
-    up.request.payload = 0;
+    up.request = up.request_next;
+    up.request_pushed = false;
+  }
+  if (link_.follower && link_.state != LinkDown && link_.echo_interval != 0 &&
+      cycle_ >= link_.echo_base && (cycle_ - link_.echo_base) % link_.echo_interval == 0) {
+    if (link_.outstanding) {
+      // abandoned request
+      if (link_.state == LinkMeasuring) link_.equal_count = 0;
+      cover("link_echo_abandoned");
+    }
+    link_.outstanding = true;
+    link_.outstanding_seq = link_.echo_seq;
+    up.request_pushed = true;
+    up.request_ready = cycle_ + LLinkPush;
+    up.request_next.type = FrameEchoReq;
+    up.request_next.field = link_.echo_seq;
+    up.request_next.payload = 0;
     link_.echo_seq = (link_.echo_seq + 1) & SeqMask;
   }
 
@@ -614,14 +645,11 @@ void Model::link_depart(int index, const LinkFrame& frame) {
     port.next_seq = static_cast<unsigned>(((frame.payload >> 8) + 1) & SeqMask);
     port.beacon_seq_expected = false;
   }
+  if (frame.type == FrameTrigger) {
+    port.trigger_on_line = true;
+    port.trigger_until = cycle_ + LinkFrameWords - 1;
+  }
   if (frame.type == FrameEchoReq && index == LinkPortUp) {
-    if (link_.outstanding) {
-      // abandoned request
-      if (link_.state == LinkMeasuring) link_.equal_count = 0;
-      cover("link_echo_abandoned");
-    }
-    link_.outstanding = true;
-    link_.outstanding_seq = static_cast<unsigned>(frame.field & SeqMask);
     port.request_sent = true;
     port.last_request_sent = cycle_;
   }
@@ -655,15 +683,17 @@ void Model::link_write(uint32_t offset, uint32_t data) {
       const bool follower = (data & 1) != 0;
       link_.stop = ((data >> 1) & 1) != 0;
       if (follower && !link_.follower) {
+        // a master reads LOCKED, so becoming a follower leaves LOCKED
+        link_mark_broken();
         link_.follower = true;
         link_restart();
       } else if (!follower && link_.follower) {
         if (link_.state == LinkLocked) link_mark_broken();
+        link_withdraw_load();
         link_.follower = false;
         link_.state = LinkDown;
-        link_.load_pending = false;
-        link_.load_now_lock = false;
         link_.ports[LinkPortUp].request_waiting = false;
+        link_.ports[LinkPortUp].request_pushed = false;
         link_.ports[LinkPortDown].beacon_seq_expected = false;
         cover("link_to_master");
       }

@@ -60,6 +60,11 @@ struct LinkPort {
   uint64_t reply_arrival = 0;
   bool request_waiting = false;
   LinkFrame request;
+  bool request_pushed = false;  // handed over, ready from request_ready
+  LinkFrame request_next;
+  uint64_t request_ready = 0;
+  uint64_t trigger_until = 0;  // last cycle of a TRIGGER on the line
+  bool trigger_on_line = false;
   bool beacon_waiting = false;
   unsigned next_seq = 0;  // sequence number a BEACON announces
   bool beacon_seq_expected = false;  // a BEACON announces the follower's expected number
@@ -130,7 +135,9 @@ struct LinkModel {
   unsigned load_seq = 0;
   bool load_now = false;  // the time base takes load_time at the end of this cycle
   bool load_now_lock = false;  // taken, LOCKED from lock_at
+  bool load_locks = true;       // false once the follower left ALIGNING late
   uint64_t lock_at = 0;
+  uint64_t time_before = 0;     // time base of the previous cycle
   std::vector<uint64_t> loads_taken;
 
   // triggers
