@@ -256,9 +256,9 @@ tests and what each one checks are listed below.
      - Eight seeds of random link traffic, SYNCs on link-sourced lines and
        host accesses, on a follower or a master.
 
-Until ``kq_top`` has the link ports, these tests run against the model only
-on the loopback build, where they check their written expectations, and
-fail in the Verilator build. The model counters ``link_align_queue_busy``
+Against the RTL, ``top_link_states``, ``top_link_align`` and seed 2 of
+``top_random_link`` fail (README known issues), and the other tests pass on
+the seeds of the test list. The model counters ``link_align_queue_busy``
 (a BEACON in ALIGNING while the event queue holds an entry) and
 ``link_request_replaced`` (an ECHO_REQ replaced before it left) are not
 reached by any test, so they are not in the cover list.
@@ -572,7 +572,7 @@ same run.
        loads, gaps, marks, stops, master edges, fired entries and the
        transmit order cases, and the 16 ``log_`` and ``halt_`` points of
        the link codes, ``SYNC_BROKEN`` and ``START_ALIGN``. Counted on the
-       loopback build only so far.
+       loopback build only, no coverage run was made.
      - 39 + 16
      - none on the loopback build
 

@@ -749,10 +749,19 @@ uint32_t Model::link_read(uint32_t offset, RegResult* result) {
   switch (offset) {
     case RegLinkCtrl:
       return (link_.follower ? 1u : 0u) | (link_.stop ? 2u : 0u);
-    case RegLinkStatus:
-      // A change may reach the register a cycle or two late.
-      for (uint32_t earlier : link_.status_history) result->choices.push_back(earlier);
+    case RegLinkStatus: {
+      // A change may reach the register a cycle or two late, and the state
+      // field and the valid flags need not move in the same cycle.
+      std::vector<uint32_t> words(link_.status_history.begin(), link_.status_history.end());
+      words.push_back(link_status());
+      const uint32_t valid_bits = (1u << 3) | (1u << 4);
+      for (uint32_t state_word : words) {
+        for (uint32_t valid_word : words) {
+          result->choices.push_back((state_word & ~valid_bits) | (valid_word & valid_bits));
+        }
+      }
       return link_status();
+    }
     case RegLinkDelay:
       return link_.delay | (link_.delay_rtt << 16);
     case RegLinkRxLatency:

@@ -329,10 +329,12 @@ full netlist count as failed when they cannot run.
   it is not known yet which side is wrong. `random_cap` seed 39: the model
   places the MEM_LOCKED records of several refused beats of one burst in one
   cycle and counts drops that the RTL does not make.
-* The chip link tests (`top_link_*` and `top_random_link`) fail, because
-  `kq_top` does not have the link ports yet. They have passed only on the
-  loopback build, which checks their written expectations against the model
-  and not the RTL.
+* Three chip link tests fail against the RTL. `top_link_states`: after
+  CTRL.follower is cleared, STATUS reads trigger sequence number 0 where the
+  model continues from the follower's expected number, and the specification
+  does not say which number a new master sends first. `top_link_align` runs
+  into the watchdog and `top_random_link` seed 2 sees a TRIGGER on DOWN from
+  a follower in DOWN that the model does not send. Neither is analysed yet.
 * The capture interrupt causes are not compared by the top-level model, and
   the effect of turning a raw stream off in the middle of a window is not
   specified, so the random capture test only turns streams on.
