@@ -256,9 +256,10 @@ tests and what each one checks are listed below.
      - Eight seeds of random link traffic, SYNCs on link-sourced lines and
        host accesses, on a follower or a master.
 
-Against the RTL, ``top_link_states``, ``top_link_align`` and seed 2 of
-``top_random_link`` fail (README known issues), and the other tests pass on
-the seeds of the test list. The model counters ``link_align_queue_busy``
+Against the RTL, ``top_link_states``, ``top_link_align`` and seeds 2 and 5
+of ``top_random_link`` fail (README known issues). The other link tests pass
+on seeds 1 and 2, and ``top_random_link`` on seeds 1, 3, 4, 6, 7 and 8. The
+model counters ``link_align_queue_busy``
 (a BEACON in ALIGNING while the event queue holds an entry) and
 ``link_request_replaced`` (an ECHO_REQ replaced before it left) are not
 reached by any test, so they are not in the cover list.

@@ -333,8 +333,9 @@ full netlist count as failed when they cannot run.
   CTRL.follower is cleared, STATUS reads trigger sequence number 0 where the
   model continues from the follower's expected number, and the specification
   does not say which number a new master sends first. `top_link_align` runs
-  into the watchdog and `top_random_link` seed 2 sees a TRIGGER on DOWN from
-  a follower in DOWN that the model does not send. Neither is analysed yet.
+  into the watchdog. `top_random_link` seed 2 sees a TRIGGER on DOWN from a
+  follower in DOWN that the model does not send, and seed 5 a LOG_STATUS one
+  record below the model's. None of these is analysed yet.
 * The capture interrupt causes are not compared by the top-level model, and
   the effect of turning a raw stream off in the middle of a window is not
   specified, so the random capture test only turns streams on.
