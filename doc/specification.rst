@@ -1724,7 +1724,8 @@ the first after reset is 0), is put in the event queue and is sent as a
 TRIGGER frame that is ready on DOWN in cycle *E* + L_LINK_TX. Otherwise it is
 dropped before it is numbered, so that no chip fires it, and logged
 (``LINK_TX_FULL``). A follower ignores the TRIGGER command and the pin edges of
-its link-sourced lines.
+its link-sourced lines. A follower that becomes master numbers on from the trigger sequence
+number it expected, so the chips below it see no gap.
 
 A follower handles a good TRIGGER frame whose start word arrives in cycle *a*
 in cycle *a* + L_LINK_CHECK as follows.

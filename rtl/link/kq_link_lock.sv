@@ -358,6 +358,8 @@ module kq_link_lock
   lines_t edge_held_lines;
   time_t  edge_target;
   seq_t   master_seq;
+  seq_t   master_next;
+  logic   follower_last;
   logic   master_drop;
 
   // The pin edges of cycle E arrive in E + 1, so the command is held one cycle
@@ -385,9 +387,13 @@ module kq_link_lock
   assign master_accept = edge_valid && !follower && down_room && !events_full;
   assign master_drop   = edge_valid && !follower && !(down_room && !events_full);
 
+  // A follower that becomes master numbers on from its expected number, so the
+  // chips below it see no gap. No edge is accepted in that cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       master_seq <= '0;
+    end else if (!follower && follower_last) begin
+      master_seq <= expected;
     end else if (master_accept) begin
       master_seq <= master_seq + 1'b1;
     end
@@ -469,7 +475,6 @@ module kq_link_lock
   // Until a LOCKED follower forwards its first TRIGGER, its BEACONs announce
   // the number it expects. A master numbers its own triggers.
   logic follow_expected;
-  logic follower_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -489,9 +494,10 @@ module kq_link_lock
   // the first BEACON sent after it already carries that number.
   assign down_seq_load = (follower && (follow_expected || lock_enter)) ||
       (!follower && follower_last);
-  assign down_seq_value = follower ? expected_now : master_seq;
+  assign master_next = follower_last ? expected : master_seq;
+  assign down_seq_value = follower ? expected_now : master_next;
 
-  assign sequence_number = follower ? expected : master_seq;
+  assign sequence_number = follower ? expected : master_next;
 
   // ===========================================================================
   // Marks and stop
