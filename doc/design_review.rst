@@ -475,3 +475,78 @@ are listed below.
      - A target's refusal counts for writes only, so a read is answered OKAY
        or DECERR. The host checker asserts that targets refuse writes only.
      - the ``kq_host_regs`` proof, ``host_regs``, ``top_regs``, ``top_locks``
+
+6 Findings on the chip link
+===========================
+
+The link plan was worked through on a chain of a master and two followers.
+The findings and the rules that fix them are listed below. The chain tests
+run three ``kq_top`` instances joined through a wire model, as the Kembs-QCU
+Test Plan describes in section 2.2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LK-1
+     - With periodic triggers, a TRIGGER frame lost by a bit error on the last
+       hop left that chip's SYNC waiting, and it resumed on the next trigger,
+       one period behind the other chips. A late valid drop and a restart of
+       the middle chip did the same.
+     - high
+     - Every TRIGGER carries a sequence number and every BEACON the next one.
+       A gap, a late or dropped trigger and a lock loss mark the link-sourced
+       lines broken, and a SYNC on a broken line halts (``SYNC_BROKEN``)
+       until the host clears the mark.
+     - ``chain_crc_last``, ``chain_drop_last``, ``chain_restart_middle``,
+       ``chain_reset_middle``: every chip resumes in the master's cycle or
+       halts, never a period late
+   * - LK-2
+     - A PHY relock that moved one elastic buffer left the follower's delay
+       at its old value, so its time base was off by the move after the
+       next alignment.
+     - high
+     - The receive latency is a port, the echo reply carries the responder's
+       latency, and the delay is rebuilt from RTT and both latencies. A
+       changed echo result leaves LOCKED, and realignment loads the time that
+       the chip already holds.
+     - ``chain_relock`` (each of the four receivers relocked with another
+       latency, every time base against the master's in every cycle),
+       ``chain_slip``
+   * - LK-3
+     - Edges on every line in one cycle and bursts of TRIGGER commands filled
+       the master's DOWN queue, and the last TRIGGER reached the last chip
+       after its target, so that chip fired later than the others.
+     - high
+     - The least L_LINK counts the master's transmit pipeline, L_LINK_WAIT at
+       every sending port, the forward path, every hop and the delivery
+       margin. The edges of one cycle form one trigger, a trigger without
+       room is dropped before it is numbered, and a late one ends in
+       ``LINK_LATE`` and a halt.
+     - ``chain_least`` (at the least L_LINK of the chain), ``chain_below``
+       (one cycle below it), ``chain_late`` (far below it)
+   * - LK-4
+     - A START accepted one or two cycles before the time-base load was timed
+       against the old time base and started at the wrong master cycle.
+     - medium
+     - The load is taken only on an idle chip. A START accepted in *L* - 2
+       or *L* - 1 is refused with ``START_ALIGN``, one in *L* - 3 refuses
+       the load, and one in *L* or later is judged against the new time base.
+     - ``chain_start_align`` (START in *L* - 3 to *L* + 1 on a follower
+       aligning in the chain), ``chain_align_busy``
+   * - LK-5
+     - A link-sourced line edged every few cycles on the master filled the
+       DOWN port with TRIGGER frames, so BEACONs and echo replies starved and
+       the followers lost lock.
+     - medium
+     - TRIGGER frames yield one slot to a waiting ECHO_RSP, ECHO_REQ or
+       BEACON after each TRIGGER, and the master queue holds two frames.
+       Excess triggers are dropped at the master and logged
+       (``LINK_TX_FULL``).
+     - ``chain_edge_storm`` (lock held on every follower, drops counted and
+       logged, sequence numbers equal on every chip)

@@ -137,6 +137,34 @@ log records with the model, and fails on any assertion of the bound checkers.
    * - ``link_port``
      - Two chip link ports back to back through a line with bit flips and
        receive valid drops (section 2.1).
+   * - ``chain_lock``
+     - Three chips lock from staggered resets over random hop delays and
+       receive latencies, DELAY equals the hop delay and every time base
+       equals the master's in every cycle (section 2.2).
+   * - ``chain_sync``
+     - Random programs that wait in SYNC on link-sourced lines, triggered by
+       master pins and the TRIGGER command. Every chip's DAC stream equals
+       the master's, and the first sample is at *T* + L_SYNC + L_OUT.
+   * - ``chain_least``, ``chain_below``, ``chain_late``
+     - Edges on every line in one cycle and bursts of TRIGGER commands at the
+       least L_LINK of the chain, one cycle below it and far below it. Below
+       the least value a late trigger ends in ``LINK_LATE`` and a halt.
+   * - ``chain_crc_last``, ``chain_drop_last``, ``chain_restart_middle``,
+       ``chain_reset_middle``
+     - Periodic triggers with a bit error or a valid drop on the last hop's
+       TRIGGER frame, a restart and a reset of the middle chip. Every chip
+       resumes with the master or halts, never a period late.
+   * - ``chain_relock``, ``chain_slip``
+     - Each receiver relocks with another latency, and one direction slips by
+       a cycle while channels run. The time bases never leave the master's.
+   * - ``chain_start_align``, ``chain_align_busy``
+     - START accepted from *L* - 3 to *L* + 1 of a follower's load, and a
+       load requested while a channel runs.
+   * - ``chain_edge_storm``
+     - A link-sourced line edged every few cycles on the master. Lock holds
+       and the excess triggers are dropped and logged.
+   * - ``chain_odd``
+     - Odd RTT on both hops, with and without TRIM.
 
 2.1 Link port
 -------------
@@ -163,6 +191,102 @@ when any of its counters of frame kinds, faults and order cases stays below
 
 A reply waits at most two frame slots, so the hold never saturates at 0xffff
 in this bench, and its saturation is checked by neither simulation nor proof.
+
+2.2 Chip chain
+--------------
+
+The chain testbench (``dv/chain``) holds three ``kq_top`` instances. Chip 0
+is the master, and the DOWN port of chip *k* drives the UP port of chip
+*k* + 1 through a wire model per direction. The delay of a direction is a
+fixed part plus the receiver's receive latency, which the model also drives
+on the latency port. The model can drop the receive valid and relock with a
+new latency, flip bits at chosen cycles, at a rate or in a chosen frame, and
+slip one direction by a cycle with the reported latency following it. The
+ADC inputs are idle, and every chip has its own AXI4-Lite and AXI4 driver.
+
+The chips leave reset at random cycles up to 3,000 apart, so the time bases
+differ before the first alignment. Every chip runs with ECHO_INTERVAL and
+BEACON_INTERVAL at 256 cycles, ECHO_COUNT at 4 and BEACON_TIMEOUT at 1,024
+cycles. Random hops have fixed parts of 1 to 30 cycles, equal in both
+directions unless a test sets them apart, and receive latencies of 0 to 39
+cycles.
+
+The bench reads the time base of every chip in every cycle. Once the
+followers are LOCKED, each must equal the master's, or differ by the offset
+that the test predicts from TRIM or an odd RTT. It compares the DAC samples
+of the watched channels of every chip with the master's in the same cycle.
+A follower that only lacks the master's output has missed a trigger and must
+end HALTED, and any other difference is a shifted pulse and fails. The same
+program is loaded on every chip and started at one absolute master time with
+the frames cleared, so the streams are equal sample for sample.
+
+The tests and their stimulus are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus and checks
+   * - ``chain_lock``
+     - Random hops. DELAY, STATUS.odd, the lock time of each follower from its
+       follower write, and 4,000 cycles of time-base comparison without a link
+       event.
+   * - ``chain_sync``
+     - One to eight channels with six SYNC sections of random pulses, one
+       trigger per section by pin or command. The first sample of every
+       channel on every chip is at *T* + L_SYNC + L_OUT in master time, and
+       every channel ends DONE.
+   * - ``chain_least``
+     - Hops of 20 cycles (fixed part 15, latency 5), L_LINK 115. Four rounds of
+       edges on all four lines in one cycle followed by four TRIGGER commands.
+       No ``LINK_LATE`` on any chip.
+   * - ``chain_below``
+     - As ``chain_least`` at L_LINK 114. Every chip fires with the master, or
+       logs ``LINK_LATE`` or ``LINK_GAP`` and halts with ``SYNC_BROKEN``.
+   * - ``chain_late``
+     - As ``chain_below`` at L_LINK 60, where the last chip must be late.
+   * - ``chain_crc_last``
+     - Twelve triggers 400 cycles apart, a bit flipped in the field of the
+       fifth TRIGGER frame on the last hop. Chip 1 ends DONE and chip 2
+       halts without a shifted pulse.
+   * - ``chain_drop_last``
+     - As ``chain_crc_last`` with the UP receive valid of chip 2 dropped for
+       30 cycles inside that frame.
+   * - ``chain_restart_middle``
+     - As ``chain_crc_last`` with a restart command on chip 1 before the fifth
+       trigger. The chain locks again afterwards.
+   * - ``chain_reset_middle``
+     - As ``chain_restart_middle`` with ``rst_n`` of chip 1 low for 8 cycles.
+       Chip 2 must not step its time base. The host then sets chip 1 to
+       follower again and the chain locks.
+   * - ``chain_relock``
+     - The four receivers in turn drop valid for 40 cycles and relock with a
+       latency moved by 1 to 8 cycles. ``LINK_RX_LOST`` or ``LINK_RTT`` is
+       logged, DELAY follows the hop, and the time bases match in every cycle.
+   * - ``chain_slip``
+     - A slip of one cycle on the last hop while a 3,000-cycle pulse runs with
+       CTRL.stop set. Chip 2 logs the lock loss and ``LINK_STOP`` in one
+       cycle, its output stops at *X* + L_LINK_STOP + L_OUT and the channel
+       ends STOPPED. It locks again with DELAY moved by the slip.
+   * - ``chain_start_align``
+     - A restart on chip 1, and an immediate START accepted in *L* - 3 to
+       *L* + 1 of the next load. The load is refused at *L* - 3, the START is
+       refused with ``START_ALIGN`` logged in *C* + L_REG at *L* - 2 and
+       *L* - 1, and both are taken from *L* on.
+   * - ``chain_align_busy``
+     - Chip 2 runs a 5,000-cycle WAIT and restarts with TRIM 5. It must not
+       lock while the channel runs and must lock 5 cycles ahead afterwards.
+   * - ``chain_edge_storm``
+     - A master line edged every 4 to 8 cycles for 6,000 cycles. The
+       followers stay LOCKED without a link event, the master logs
+       ``LINK_TX_FULL`` and counts DROPS, and every chip shows the same
+       sequence number.
+   * - ``chain_odd``
+     - Hop 1 with the return path one cycle longer (exact delay) and hop 2
+       with the forward path one cycle longer (one short). STATUS.odd is set
+       on both, chip 2 runs one cycle behind until TRIM 1 is written and the
+       chip restarted.
 
 3 Formal proofs
 ===============
