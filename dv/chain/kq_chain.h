@@ -39,7 +39,7 @@ constexpr int LLinkValid = 2;
 constexpr int LLinkPush = 2;
 constexpr int LLinkEdge = 2;
 constexpr int LLinkStop = 3;
-constexpr int LLinkBreak = 2;
+constexpr int LLinkBreak = 3;
 constexpr int LLinkWait = 4 * LinkFrameWords - 1;
 constexpr int LLinkMin = 16;
 

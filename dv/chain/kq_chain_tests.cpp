@@ -389,13 +389,16 @@ void test_lock(Chain& chain, ChainTest& test) {
   }
 
   test.watch_time(true);
+  const uint64_t locked = chain.now(0);
   chain.run(4000);
   test.report_time("after lock");
   for (int chip = 1; chip < NumChips; ++chip) {
     if (test.link_state(chip) != LinkLocked) chain.fail(text("chip %d left LOCKED", chip));
     const auto records = test.logs(chip);
     for (const LogRecord& record : records) {
-      if (record.source == SrcLink) chain.fail(text("chip %d: link event 0x%02x after lock", chip, record.code));
+      if (record.source == SrcLink && record.time >= locked) {
+        chain.fail(text("chip %d: link event 0x%02x after lock", chip, record.code));
+      }
     }
   }
 }
@@ -771,8 +774,14 @@ void test_start_align(Chain& chain, ChainTest& test) {
   if (!test.wait_locked()) return;
   test.watch_time(true);
 
-  test.load_all(0, {assemble_or_die(chain, "sta", {{"amp", 3000}, {"dur", 40}}),
-                    assemble_or_die(chain, "end", {})}, 0x2);
+  // one channel per offset, so a refused START leaves its channel IDLE
+  constexpr int FirstOffset = -3;
+  constexpr int LastOffset = 1;
+  for (int offset = FirstOffset; offset <= LastOffset; ++offset) {
+    chain.load_program(1, offset - FirstOffset,
+                       {assemble_or_die(chain, "sta", {{"amp", 3000}, {"dur", 40}}),
+                        assemble_or_die(chain, "end", {})});
+  }
 
   // host latency from posting to the accept, no gaps in this bench
   HostHandle probe = chain.post_write(1, chain.address("LINK.TRIM"), 0);
@@ -781,9 +790,9 @@ void test_start_align(Chain& chain, ChainTest& test) {
   const uint64_t host_latency = probe->accept_cycle - posted;
 
   // BEACON start words on the master's DOWN port
-  uint64_t beacon_cycle = 0;
+  std::vector<uint64_t> beacons;
   int frame_left = 0;
-  auto previous = chain.monitor;
+  const auto previous = chain.monitor;
   chain.monitor = [&] {
     previous();
     const uint16_t word = chain.down_tx(0);
@@ -791,40 +800,62 @@ void test_start_align(Chain& chain, ChainTest& test) {
       --frame_left;
     } else if ((word >> 4) == LinkStartMark) {
       frame_left = LinkFrameWords - 1;
-      if ((word & 0xf) == FrameBeacon) beacon_cycle = chain.cycle();
+      if ((word & 0xf) == FrameBeacon) beacons.push_back(chain.cycle());
     }
   };
 
-  const int delay = setup.hops[0].delay();
-  for (int offset = -3; offset <= 1 && !chain.stopped(); ++offset) {
+  const uint64_t delay = static_cast<uint64_t>(setup.hops[0].delay());
+  int offset = FirstOffset;
+  int attempts = 0;
+  while (offset <= LastOffset && !chain.stopped() && attempts++ < 20) {
     test.check_okay(1, "LINK.CMD", chain.pack("LINK.CMD", {{"RESTART", 1}}));
     chain.run_until([&] { return test.link_state(1) == LinkAligning; }, 20000);
-    beacon_cycle = 0;
-    chain.run_until([&] { return beacon_cycle != 0; }, 2000);
-    const uint64_t load = beacon_cycle + static_cast<uint64_t>(delay) + LLinkLoad;
-    const uint64_t target = load + static_cast<uint64_t>(offset);
+    const uint64_t seen = chain.cycle();
+
+    // The state is polled, so the entry to ALIGNING is known to within a
+    // read. A BEACON arriving inside that window makes the load cycle
+    // uncertain, and the attempt is repeated.
+    bool unclear = false;
+    for (uint64_t sent : beacons) {
+      if (sent + delay + LLinkCheck + 12 >= seen && sent + delay <= seen) unclear = true;
+    }
+    chain.run_until([&] { return !beacons.empty() && beacons.back() + delay > seen; }, 2000);
+    const uint64_t load = beacons.back() + delay + LLinkLoad;
+    const uint64_t target = load + static_cast<uint64_t>(static_cast<int64_t>(offset));
+    if (unclear || target < chain.cycle() + host_latency + 1) {
+      test.wait_locked();
+      continue;
+    }
     chain.run_until([&] { return chain.cycle() + host_latency >= target; }, 2000);
+    const int channel = offset - FirstOffset;
     HostHandle start = chain.post_write(1, chain.address("TIMEBASE.START"),
-                                        chain.pack("TIMEBASE.START", {{"CHANNELS", 1}}));
+                                        chain.pack("TIMEBASE.START", {{"CHANNELS", 1u << channel}}));
     chain.wait(start);
     if (start->accept_cycle != target) {
-      chain.fail(text("offset %d: START accepted %" PRId64 " cycles from the load cycle", offset,
+      chain.note(text("offset %d: START accepted %" PRId64 " cycles from the load cycle, repeated", offset,
                       static_cast<int64_t>(start->accept_cycle - load)));
+      test.settle(0x1fu, 5000);
+      test.logs(1);
+      test.wait_locked();
       continue;
     }
     const unsigned state = test.link_state(1);
-    test.settle(0x1, 5000);
-    const unsigned channel = test.channel_state(1, 0);
+    test.settle(1u << channel, 5000);
+    const unsigned channel_state = test.channel_state(1, channel);
     const auto records = test.logs(1);
     const int refused = ChainTest::count(records, ErrStartAlign);
     chain.note(text("START at L%+d: link state %u after the load, channel state %u, %d START_ALIGN", offset,
-                    state, channel, refused));
+                    state, channel_state, refused));
     if (offset == -3) {
-      if (state != LinkAligning || channel != ChDone || refused != 0) chain.fail("START at L-3: expected the load refused and the START run");
+      if (state != LinkAligning || channel_state != ChDone || refused != 0) {
+        chain.fail("START at L-3: expected the load refused and the START run");
+      }
     } else if (offset < 0) {
-      if (state != LinkLocked || channel == ChDone || refused != 1) chain.fail(text("START at L%d: expected the load taken and START_ALIGN", offset));
-    } else {
-      if (state != LinkLocked || channel != ChDone || refused != 0) chain.fail(text("START at L+%d: expected the load taken and the START run", offset));
+      if (state != LinkLocked || channel_state != ChIdle || refused != 1) {
+        chain.fail(text("START at L%d: expected the load taken and START_ALIGN", offset));
+      }
+    } else if (state != LinkLocked || channel_state != ChDone || refused != 0) {
+      chain.fail(text("START at L+%d: expected the load taken and the START run", offset));
     }
     for (const LogRecord& record : records) {
       if (record.code == ErrStartAlign && record.time != start->accept_time + LReg) {
@@ -832,9 +863,11 @@ void test_start_align(Chain& chain, ChainTest& test) {
                         start->accept_time + LReg));
       }
     }
-    if (!test.wait_locked()) return;
+    if (!test.wait_locked()) break;
+    ++offset;
   }
   chain.monitor = previous;
+  if (offset <= LastOffset) chain.fail(text("START at L%+d was never placed", offset));
   test.report_time("around START");
 }
 
