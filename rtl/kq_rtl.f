@@ -25,6 +25,11 @@ rtl/link/kq_link_crc.sv
 rtl/link/kq_link_rx.sv
 rtl/link/kq_link_tx.sv
 rtl/link/kq_link_port.sv
+rtl/link/kq_link_events.sv
+rtl/link/kq_link_regs.sv
+rtl/link/kq_link_echo.sv
+rtl/link/kq_link_lock.sv
+rtl/link/kq_link.sv
 rtl/fetch/kq_prog_fetch.sv
 rtl/fetch/kq_decode.sv
 rtl/issue/kq_issue.sv
