@@ -1471,6 +1471,10 @@ receiver's receive port. The serializers and the cable are taken as equal in
 both directions, so the delay of a direction is a fixed part *s* plus the
 receive latency *r* of its receiver.
 
+An elastic buffer can also slip by a cycle while valid stays high. The delay
+and the reported latency then change in the same cycle, and the follower
+finds the slip by its next BEACON or echo result, as it finds a relock.
+
 12.2 Frames
 -----------
 
@@ -1852,3 +1856,11 @@ resuming on a trigger sent after the chain is aligned again. Once the reset
 chip is a LOCKED follower again and sends BEACONs, the chips below it measure,
 align when idle and lock again. Their time bases were never stepped, so the
 alignment loads the value they already hold.
+
+The host of the reset chip must write CTRL.follower before BEACON_INTERVAL.
+As a master, the chip would send BEACONs with its own time base, and an
+aligning chip below it would load that time.
+
+A chip that becomes a follower leaves LOCKED, because a master reads LOCKED,
+so its link-sourced lines come up marked broken. The host clears BROKEN once
+the chain is locked and before it starts programs that wait on those lines.

@@ -76,10 +76,12 @@ for file in $sources; do
   [ -f "$file" ] || fail "source $file is missing"
 done
 
+# The stamp leaves out the clone's own path, so a build made from identical
+# sources in another clone can be reused.
 stamp=$(
   {
     verilator --version
-    echo "${flags[*]}"
+    echo "${flags[*]//$root/.}"
     # shellcheck disable=SC2086
     sha1sum $sources
   } | sha1sum | cut -d' ' -f1

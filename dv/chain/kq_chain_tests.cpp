@@ -36,6 +36,21 @@ std::string text(const char* format, ...) {
   return buffer;
 }
 
+const char* code_name(unsigned code) {
+  static const std::map<unsigned, const char*> names = {
+      {ErrSyncBroken, "SYNC_BROKEN"},       {ErrStartAlign, "START_ALIGN"},
+      {ErrLinkCrc, "LINK_CRC"},             {ErrLinkFrame, "LINK_FRAME"},
+      {ErrLinkEcho, "LINK_ECHO"},           {ErrLinkRxLost, "LINK_RX_LOST"},
+      {ErrLinkBeacon, "LINK_BEACON"},       {ErrLinkTimeout, "LINK_TIMEOUT"},
+      {ErrLinkRtt, "LINK_RTT"},             {ErrLinkLate, "LINK_LATE"},
+      {ErrLinkUnlocked, "LINK_UNLOCKED"},   {ErrLinkEventFull, "LINK_EVENT_FULL"},
+      {ErrLinkTxFull, "LINK_TX_FULL"},      {ErrLinkGap, "LINK_GAP"},
+      {ErrLinkStop, "LINK_STOP"},
+  };
+  const auto found = names.find(code);
+  return found == names.end() ? error_name(code) : found->second;
+}
+
 int64_t time_difference(uint64_t a, uint64_t b) {
   return sign_extend((a - b) & TimeMask, 48);
 }
@@ -112,6 +127,12 @@ class ChainTest {
     }
   }
 
+  // A chip leaves LOCKED when it becomes a follower, so its lines come up
+  // marked broken and the host clears them once the chain is locked.
+  void clear_broken() {
+    for (int chip = 0; chip < NumChips; ++chip) check_okay(chip, "TRIG.BROKEN", AllLines);
+  }
+
   void configure(int chip) {
     check_okay(chip, "TRIG.SOURCE", setup_.sources);
     check_okay(chip, "LINK.ECHO_INTERVAL", EchoInterval);
@@ -160,7 +181,7 @@ class ChainTest {
       ++time_cycles_;
       const int64_t size = std::llabs(difference - expected_offset_[chip]);
       largest_time_error_ = std::max<int64_t>(largest_time_error_, size);
-      if (size != 0 && time_errors_++ < 5) {
+      if (size != 0 && time_errors_[chip]++ < 3) {
         chain_.fail(text("chip %d time base %" PRId64 " cycles from the master, expected %" PRId64,
                          chip, difference, expected_offset_[chip]));
       }
@@ -325,7 +346,7 @@ class ChainTest {
   void print_logs(int chip, const std::vector<LogRecord>& records) {
     for (const LogRecord& record : records) {
       chain_.note(text("  chip %d log: time %" PRIu64 " source %u code %s (0x%02x) detail 0x%04x", chip,
-                       record.time, record.source, error_name(record.code), record.code, record.detail));
+                       record.time, record.source, code_name(record.code), record.code, record.detail));
     }
   }
 
@@ -339,7 +360,7 @@ class ChainTest {
   int64_t expected_offset_[NumChips] = {};
   int64_t largest_time_error_ = 0;
   uint64_t time_cycles_ = 0;
-  int time_errors_ = 0;
+  int time_errors_[NumChips] = {};
   bool dac_watch_ = false;
   unsigned dac_channels_ = 0;
   uint64_t first_nonzero_[NumChips][NumChannels] = {};
@@ -375,6 +396,7 @@ void test_lock(Chain& chain, ChainTest& test) {
   chain.note(describe(setup));
   test.bring_up(setup);
   if (!test.wait_locked()) return;
+  test.clear_broken();
 
   for (int chip = 1; chip < NumChips; ++chip) {
     const uint64_t lock = test.lock_cycle(chip);
@@ -458,6 +480,7 @@ void test_sync(Chain& chain, ChainTest& test) {
   chain.note(describe(setup));
   test.bring_up(setup);
   if (!test.wait_locked()) return;
+  test.clear_broken();
   test.watch_time(true);
 
   // same random program and mode per channel on every chip
@@ -539,6 +562,7 @@ void run_bursts(Chain& chain, ChainTest& test, int latency, bool expect_clean, b
   chain.note(describe(setup) + text("L_LINK %d, least %d", latency, least_link_latency(setup)));
   test.bring_up(setup);
   if (!test.wait_locked()) return;
+  test.clear_broken();
   test.watch_time(true);
 
   // a SYNC per trigger on every line, one channel per line
@@ -653,6 +677,7 @@ void run_periodic(Chain& chain, ChainTest& test, Fault fault) {
   chain.note(describe(setup));
   test.bring_up(setup);
   if (!test.wait_locked()) return;
+  test.clear_broken();
   test.watch_time(true);
 
   load_periodic(chain, test);
@@ -706,12 +731,19 @@ void run_periodic(Chain& chain, ChainTest& test, Fault fault) {
   }
 
   // the chain locks again and agrees on the time
+  // The role goes first, because as a master the reset chip would send
+  // BEACONs with its own time base and chip 2 could align to them.
   if (fault == Fault::Reset) {
-    test.configure(1);
     test.check_okay(1, "LINK.CTRL", chain.pack("LINK.CTRL", {{"FOLLOWER", 1}, {"STOP", 1}}));
+    test.configure(1);
   }
   test.watch_chips(0x4);
   if (!test.wait_locked()) return;
+  for (int chip = 1; chip < NumChips; ++chip) {
+    chain.note(text("chip %d locked again: DELAY %u, time base %" PRId64 " from the master", chip,
+                    chain.read_field(chip, "LINK.DELAY", "VALUE"),
+                    time_difference(chain.now(chip), chain.now(0))));
+  }
   test.watch_chips(0x6);
   chain.run(2000);
   test.report_time("after the fault");
@@ -737,7 +769,7 @@ void relock_step(Chain& chain, ChainTest& test, LinkWire& wire, int chip, unsign
   chain.run(1000);
   const auto records = test.logs(chip);
   if (ChainTest::count(records, code) == 0) {
-    chain.fail(text("chip %d: no %s after %s", chip, error_name(code), what));
+    chain.fail(text("chip %d: no %s after %s", chip, code_name(code), what));
     test.print_logs(chip, records);
   }
   chain.note(text("%s: latency %d to %d, chip %d relocked", what, old_latency, new_latency, chip));
@@ -748,6 +780,7 @@ void test_relock(Chain& chain, ChainTest& test) {
   chain.note(describe(setup));
   test.bring_up(setup);
   if (!test.wait_locked()) return;
+  test.clear_broken();
 
   // The time bases are never stepped, so they match in every cycle.
   test.watch_time(true);
@@ -772,6 +805,7 @@ void test_start_align(Chain& chain, ChainTest& test) {
   chain.note(describe(setup));
   test.bring_up(setup);
   if (!test.wait_locked()) return;
+  test.clear_broken();
   test.watch_time(true);
 
   // one channel per offset, so a refused START leaves its channel IDLE
@@ -880,6 +914,7 @@ void test_edge_storm(Chain& chain, ChainTest& test) {
   chain.note(describe(setup));
   test.bring_up(setup);
   if (!test.wait_locked()) return;
+  test.clear_broken();
   test.watch_time(true);
 
   const int period = 4 + static_cast<int>(chain.rng() % 5);
@@ -905,7 +940,7 @@ void test_edge_storm(Chain& chain, ChainTest& test) {
     const auto records = test.logs(chip);
     for (const LogRecord& record : records) {
       if (record.source == SrcLink) {
-        chain.fail(text("chip %d: link event %s", chip, error_name(record.code)));
+        chain.fail(text("chip %d: link event %s", chip, code_name(record.code)));
       }
     }
     const uint32_t expected = chain.read_field(chip, "LINK.STATUS", "SEQ");
@@ -926,6 +961,7 @@ void test_odd(Chain& chain, ChainTest& test) {
   test.bring_up(setup);
   test.expect_offset(2, -1);
   if (!test.wait_locked()) return;
+  test.clear_broken();
   test.watch_time(true);
   chain.run(2000);
 
@@ -965,6 +1001,7 @@ void test_slip(Chain& chain, ChainTest& test) {
   chain.note(describe(setup));
   test.bring_up(setup);
   if (!test.wait_locked()) return;
+  test.clear_broken();
   test.watch_time(true);
 
   test.load_all(0, {assemble_or_die(chain, "sta", {{"amp", 4000}, {"dur", 3000}}),
@@ -1011,6 +1048,7 @@ void test_align_busy(Chain& chain, ChainTest& test) {
   chain.note(describe(setup));
   test.bring_up(setup);
   if (!test.wait_locked()) return;
+  test.clear_broken();
   test.watch_time(true);
 
   // a load taken while busy would step the time base by the trim
