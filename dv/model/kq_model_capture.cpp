@@ -84,21 +84,36 @@ const CaptureView& Model::capture_view(uint64_t cycle) {
 // capture enabled while a window is open starts with the sample of C + 1.
 void Model::capture_begin() {
   CaptureState& state = capture_;
+  capture_causes();
 
   // A DROPS write or an enable from none, accepted in C, clears the
   // overflow bit in C + 2, ahead of the drops that show in that cycle.
+  bool drops_clear = false;
   for (const PendingWrite& write : pending_writes_) {
     if (write.effect_cycle == cycle_ + 1 && write.address == RegCapBase + RegCapDrops &&
         write.strobe == 0xf && !capture_view(cycle_ - 1).draining) {
       state.drops = 0;
       state.overflow_seen = false;
-      state.overflow_armed = true;
+      drops_clear = true;
     }
   }
-  if (state.overflow_clear == cycle_) {
-    state.overflow_seen = false;
-    state.overflow_armed = true;
+  if (state.overflow_clear == cycle_) state.overflow_seen = false;
+
+  // The first drop after a clear is logged. The clear reaches its register
+  // in C + 1, where it meets the drops of records that complete in C, so the
+  // log is decided for cycle x = t + 1 of a drop in t, one cycle late.
+  const uint64_t decided = cycle_ - 1;
+  bool dropped = false;
+  while (!state.drop_cycles.empty() && state.drop_cycles.front() + 1 <= decided) {
+    dropped |= state.drop_cycles.front() + 1 == decided;
+    state.drop_cycles.pop_front();
   }
+  const bool rearmed = drops_clear || state.enable_rise == decided;
+  const bool seen = state.overflow_logged && !rearmed;
+  if (dropped && !seen) {
+    log_event(SrcCapture, ErrCaptureOverflow, 0, time_at(decided), time_at(decided));
+  }
+  state.overflow_logged = seen || dropped;
   while (!state.drops_shown.empty() && state.drops_shown.front() <= cycle_) {
     if (state.drops != 0xffffffffu) ++state.drops;
     state.overflow_seen = true;
@@ -116,9 +131,24 @@ void Model::capture_begin() {
     }
     const CaptureView& view = state.views.back();
     if (view.draining || (state.ctrl != 0 && !view.idle)) continue;
-    if (state.ctrl == 0 && (write.data & 7) != 0) state.overflow_clear = cycle_ + 1;
+    if (state.ctrl == 0 && (write.data & 7) != 0) {
+      state.overflow_clear = cycle_ + 1;
+      state.enable_rise = cycle_;
+    }
+    const unsigned before = state.ctrl;
     state.ctrl = write.data & 7;
-    state.ever_enabled |= state.ctrl != 0;
+
+    // A raw stream turned off takes no sample from C + 1 on, and its open
+    // record completes in C + 2 with the samples it holds.
+    for (int input = 0; input < NumInputs; ++input) {
+      const bool off = ((before >> input) & 1) && !((state.ctrl >> input) & 1);
+      if (!off || state.raw_count[input] == 0) continue;
+      CaptureRecord record = state.raw[input];
+      record.words[0] |= uint64_t{state.raw_count[input]} << 60;
+      capture_emit(static_cast<unsigned>(input), record, cycle_ + 1);
+      state.raw_count[input] = 0;
+      cover("capture_raw_stream_off");
+    }
   }
 }
 
@@ -171,11 +201,8 @@ void Model::capture_admit() {
     if (!accepting || !room || !slot) {
       ++state.totals.dropped;
       state.drops_shown.push_back(cycle_ + 2);
-      // first drop, logged with time t + 1
-      if (state.overflow_armed) {
-        state.overflow_armed = false;
-        log_event(SrcCapture, ErrCaptureOverflow, 0, time_at(cycle_ + 1), time_at(cycle_ + 1));
-      }
+      state.overflow_cause_due.push_back(cycle_ + 3);
+      state.drop_cycles.push_back(cycle_);
       continue;
     }
 
@@ -206,6 +233,7 @@ void Model::capture_drain_done() {
     state.wptr = 0;
     state.rptr = 0;
     state.rptr_admit = 0;
+    state.cause_rptr = 0;
     state.rptr_writes.clear();
   }
   state.error_draining = false;
@@ -222,6 +250,7 @@ void Model::capture_stop(const std::string& why) {
   state.stop_cycle = cycle_;
   state.error_draining = true;
   state.order_known = false;
+  state.error_cause_due.push_back(cycle_ + 2);
   log_event(SrcCapture, ErrCaptureWrite, 0);
   notes_.push_back("capture stopped: " + why);
 }
@@ -522,7 +551,44 @@ uint32_t Model::capture_read(uint32_t address, RegResult* result) {
   }
 }
 
-// The threshold, overflow and error causes follow the engine's own timing.
-unsigned Model::capture_irq_unknown() const { return capture_.ever_enabled ? 0x38u : 0u; }
+// Interrupt causes 3 to 5. RPTR and THRESHOLD reach their registers in
+// C + 2, one cycle before the model applies them.
+void Model::capture_causes() {
+  CaptureState& state = capture_;
+  for (const PendingWrite& write : pending_writes_) {
+    if (write.effect_cycle != cycle_ + 1 || !write.judged || write.refusal != ErrNone) continue;
+    if ((write.address & 0xff00) != RegCapBase || capture_view(cycle_ - 1).draining) continue;
+    if (write.address == RegCapBase + RegCapRptr) state.cause_rptr = write.data;
+    if (write.address == RegCapBase + RegCapThreshold) state.cause_threshold = write.data;
+  }
+
+  // threshold, from the held bytes of t - 2 and THRESHOLD of t - 1
+  const uint32_t mask = static_cast<uint32_t>((uint64_t{1} << state.size_log2) - 1);
+  state.held_history.emplace_back(cycle_, (state.wptr - state.cause_rptr) & mask);
+  while (state.held_history.size() > 3) state.held_history.pop_front();
+  const auto& oldest = state.held_history.front();
+  const bool reached = oldest.first + 2 == cycle_ && state.threshold_before != 0 &&
+                       oldest.second >= state.threshold_before;
+  state.threshold_before = state.cause_threshold;
+  irq_status_ = (irq_status_ & ~(1u << 3)) | (reached ? 1u << 3 : 0);
+
+  // An IRQ_STATUS write reaches the error log in C + 1 and clears causes 4
+  // and 5 from C + 2, where a cause set in that cycle stays set.
+  for (const PendingWrite& write : pending_writes_) {
+    if (write.effect_cycle == cycle_ + 1 && write.address == RegErrlogBase + RegIrqStatus) {
+      irq_status_ &= ~(write.data & 0x30u);
+    }
+  }
+
+  // overflow in t + 3 of a drop in t, error in e + 2 of the response in e
+  while (!state.overflow_cause_due.empty() && state.overflow_cause_due.front() <= cycle_) {
+    irq_status_ |= 1u << 4;
+    state.overflow_cause_due.pop_front();
+  }
+  while (!state.error_cause_due.empty() && state.error_cause_due.front() <= cycle_) {
+    irq_status_ |= 1u << 5;
+    state.error_cause_due.pop_front();
+  }
+}
 
 }  // namespace kq

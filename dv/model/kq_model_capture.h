@@ -111,8 +111,17 @@ struct CaptureState {
   std::deque<uint64_t> drops_shown;  // cycles from which each drop shows
   uint64_t overflow_clear = ~uint64_t{0};
   bool overflow_seen = false;
-  bool overflow_armed = true;
-  bool ever_enabled = false;
+  bool overflow_logged = false;            // a drop was logged since the last clear
+  std::deque<uint64_t> drop_cycles;        // cycles of drops not yet decided for the log
+  uint64_t enable_rise = ~uint64_t{0};     // cycle an enable from none reached CTRL
+
+  // interrupt causes, with the register values as the RTL holds them
+  std::deque<uint64_t> overflow_cause_due;
+  std::deque<uint64_t> error_cause_due;
+  std::deque<std::pair<uint64_t, uint32_t>> held_history;  // cycle, held bytes
+  uint32_t cause_rptr = 0;
+  uint32_t cause_threshold = 0;
+  uint32_t threshold_before = 0;
 
   // engine
   bool stopped = false;
