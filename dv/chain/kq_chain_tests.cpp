@@ -538,8 +538,8 @@ void test_sync(Chain& chain, ChainTest& test) {
       ++checked;
     }
   }
-  chain.note(text("trigger firing: %d channel streams, first sample at T + L_SYNC + L_OUT on every chip, "
-                  "%" PRIu64 " non-zero master cycles compared, 0 allowed to differ",
+  chain.note(text("trigger firing: %d channel streams checked for the first sample at T + L_SYNC + L_OUT, "
+                  "%" PRIu64 " non-zero master cycles compared on every chip",
                   checked, test.compared()));
   test.report_time("while running");
 }
