@@ -138,6 +138,10 @@ Each figure below names the make target and test that measured it.
 | Cover points of the test plan (SVA cover statements and testbench counters) | 202 of 208 hit, the other 6 listed as unreachable | every point | `make coverage` |
 | Proofs | 17 of 17 runs pass: 10 proofs (7 unbounded, the memory port bounded at 22, 18 and 18 cycles) and 7 cover runs that reach the proved states | all | `make formal` |
 | Mutants killed | 34 of 34 active rows, 2 rows waived, 6 rows left, 18 control and 18 datapath among the 36 live rows | every active row, at most 2 waived, half of the rows in control logic | `make mutants` |
+| Time base of each follower against the master's, three chips, random hops, every cycle after lock, 3 seeds | largest difference 0 cycles | 0 cycles | `make test` (`chain_lock`) |
+| Lock time, follower write to the first cycle on the master's time, ECHO_INTERVAL and BEACON_INTERVAL 256, ECHO_COUNT 4, 3 seeds | 986 to 1,005 cycles on chip 1, 1,036 to 1,078 cycles on chip 2 | none given | `make test` (`chain_lock`) |
+| Link trigger firing across chips, random SYNC programs on 1 to 8 channels, 3 seeds | first sample at *T* + L_SYNC + L_OUT on every chip, DAC streams equal to the master's in every cycle | same cycle on every chip | `make test` (`chain_sync`) |
+| Least L_LINK of a chain of two 20-cycle hops, edges on all lines in one cycle and bursts of TRIGGER commands | 115 cycles: no `LINK_LATE` at 115, none seen at 114, at 60 the last chip logs `LINK_LATE` and halts with no shifted pulse | 115 cycles from the specification | `make test` (`chain_least`, `chain_below`, `chain_late`) |
 
 ## Physical design
 
@@ -274,6 +278,13 @@ full netlist count as failed when they cannot run.
 
 ## Known issues
 
+* The chain tests compare the chips with each other and with the cycles the
+  specification gives, not with the model, so an error common to every chip
+  is caught only where a test checks a cycle (the first sample after a
+  trigger, log times, the stop cycle). At L_LINK 114, one cycle below the
+  least value, no trigger was late, because the test traffic does not force
+  the full L_LINK_WAIT at both hops in one trigger. Lateness is shown at
+  L_LINK 60 only. Most chain tests run on one or two seeds.
 * `make pnr` has passed on three units only, `kq_fir_leaf`, `kq_skew` and
   `kq_sincos`. The layout of `kq_qmc` was stopped in detailed routing to free
   memory. The other units of the layout list were not started, because one
