@@ -123,7 +123,18 @@ export GDS_ALLOW_EMPTY  = fake.*
 # Floorplan, placement and routing
 # =============================================================================
 
-export CORE_UTILIZATION ?= 40
+# kq_env_host fans the envelope bus out to eight copies and has more ports
+# than a die at 40 % utilization has pin positions, so its die is sized for
+# its pins. kq_prog_fetch needs room for the hold buffers on the paths from its
+# inputs into its two program macros.
+ifeq ($(KQ_TOP),kq_env_host)
+  export DIE_AREA  = 0 0 130 130
+  export CORE_AREA = 5 5 125 125
+else ifeq ($(KQ_TOP),kq_prog_fetch)
+  export CORE_UTILIZATION ?= 25
+else
+  export CORE_UTILIZATION ?= 40
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.55
