@@ -51,11 +51,11 @@ module kq_chain_top
     input  logic [NumChips-1:0][LinkRxLatencyWidth-1:0] link_down_rx_latency_i,
 
     // converters, triggers, time
-    output logic [NumChips-1:0][NumChannels-1:0][Lanes-1:0][SampleWidth-1:0] dac_i_o,
-    output logic [NumChips-1:0][NumChannels-1:0][Lanes-1:0][SampleWidth-1:0] dac_q_o,
-    input  logic [NumChips-1:0][                      NumTriggers-1:0] trig_i,
-    output logic [NumChips-1:0]                                        irq_o,
-    output time_t [NumChips-1:0]                                       now_o
+    output logic  [NumChips-1:0][NumChannels-1:0][Lanes-1:0][SampleWidth-1:0] dac_i_o,
+    output logic  [NumChips-1:0][NumChannels-1:0][Lanes-1:0][SampleWidth-1:0] dac_q_o,
+    input  logic  [NumChips-1:0][NumTriggers-1:0]                             trig_i,
+    output logic  [NumChips-1:0]                                              irq_o,
+    output time_t [NumChips-1:0]                                              now_o
 );
 
   for (genvar chip = 0; chip < NumChips; chip++) begin : g_chip
