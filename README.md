@@ -387,13 +387,13 @@ testbench passes on the RTL under Verilator.
   `top_cap_stream` alone. The counter and the tests added with it have not
   been through `make coverage`, so the coverage figures above are from
   before.
-* Three chip link tests fail against the RTL. `top_link_states`: after
-  CTRL.follower is cleared, STATUS reads trigger sequence number 0 where the
-  model continues from the follower's expected number, and the specification
-  does not say which number a new master sends first. `top_link_align` runs
-  into the watchdog. `top_random_link` seed 2 sees a TRIGGER on DOWN from a
-  follower in DOWN that the model does not send, and seed 5 a LOG_STATUS one
-  record below the model's. None of these is analysed yet.
+* Two chip link tests fail against the RTL, and their causes are not
+  analysed yet. `top_link_align` runs into the watchdog, which points to a
+  time-base load that the test waits for and the RTL does not make.
+  `top_random_link` seed 2 sees a TRIGGER on DOWN from a follower in DOWN
+  that the model does not send, and seed 5 a LOG_STATUS one record below the
+  model's. Until they are resolved, a follower that loses its UP link in the
+  cycles around a TRIGGER frame may forward that frame.
 * A multi-line AXI4 write to the envelope memory or the descriptor table that
   meets the lock of a START is judged line by line: the lines that reached the
   copies before the lock keep their new contents while the response is
