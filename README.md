@@ -164,23 +164,35 @@ Each figure below names the make target and test that measured it.
 `make synth` synthesizes the channel once and the top level around eight
 empty channel shells, links them and times the linked netlist at the slow
 corner (WC) before placement, with no wire load. The table below lists the
-runs. The full-design run was made on an earlier commit of the RTL, before
-the channel-index strap, the envelope write-lock change, the port resets, the
+runs. The channel and the top level were synthesized again at commit 0efcbf1,
+the sequencer before the chip link, and gave the same channel figures as
+before. The linked netlist of that commit was not timed, because its timing
+run needs 12 GB and the machine's memory was taken by layouts and tests. The
+full-design row is therefore still the run on an earlier commit, before the
+channel-index strap, the envelope write-lock change, the port resets, the
 update-mode lock and the capture reset. These add or remove a few gates and
-no pipeline stage. The channel run is of the current channel RTL.
+no pipeline stage. The chip link has not been synthesized inside the full
+design. It was synthesized alone through its wrapper `kq_link_syn`, in which
+its interface ports are flat ports.
 
 | Run | Netlist | Cells | Worst setup slack | Endpoints below zero | Wall time, peak memory |
 |---|---|---|---|---|---|
-| `make synth` | full design, 8 channels linked | 4,623,819 | +785.8 ps (FIR leaf partial sum) | 0 of 215,961 | 75 min with the channel build kept, 11.9 GB in the timing run |
-| `make synth` | worst path between a channel and a shared unit | | +1258.2 ps (`kq_issue` RDO announcement to the arbitration) | | |
-| `make synth SYN_TOP=kq_channel` | one channel, current RTL | 534,373 | +656.5 ps (FIR leaf partial sum) | 0 of 22,937 | 2 h 05 min, 1.9 GB |
+| `make synth` | full design, 8 channels linked, earlier commit | 4,623,819 | +785.8 ps (FIR leaf partial sum) | 0 of 215,961 | 75 min with the channel build kept, 11.9 GB in the timing run |
+| `make synth` | worst path between a channel and a shared unit, same run | | +1258.2 ps (`kq_issue` RDO announcement to the arbitration) | | |
+| `make synth SYN_TOP=kq_channel` | one channel, 0efcbf1 | 534,373 | +656.5 ps (FIR leaf partial sum) | 0 of 22,937 | 1 h 54 min, 1.9 GB |
+| `make synth SYN_TOP=kq_link_syn` | chip link alone | 10,641 | +1220.6 ps (time base into the master's trigger target) | 0 of 2,203 | 2 min, 0.2 GB |
+| `make synth SYN_TOP=kq_env_interp` | envelope interpolator | 18,609 | +833.6 ps | 0 | 8 min, 0.2 GB |
+| `make synth SYN_TOP=kq_env_mix` | envelope mixer and slew limiter | 24,679 | +596.6 ps | 0 | 18 min, 0.2 GB |
+| `make synth SYN_TOP=kq_link_port` | one link port | 2,379 | +1610 ps (time base to the transmit CRC) | 0 | |
 
 The worst setup slack per unit of the full design was: cond +785.8, env
 +1329.8, nco +1765.6, env_mem +2322.4, issue +2283.3, ch_regs +2490.7,
 decode +1853.7, prog_fetch +2443.7, ro_demod +1398.9, stats +1640.8,
 capture +1169.3, errlog +1799.9, mem_port +1795.1, meas +1187.4, timebase
 +2178.9, barrier +2436.7, env_host +2655.0, trigger +1583.4 and host_regs
-+1882.7 ps.
++1882.7 ps. The channel of 0efcbf1 alone gave env +1401.1, nco +1694.8,
+env_mem +1796.6, issue +1504.9, ch_regs +1718.5, decode +1658.2 and
+prog_fetch +1724.3 ps, with its ports at their budgets.
 
 ### Layout
 
@@ -221,10 +233,12 @@ out the feed-forward products, whose path from the `coef_b` ports had the
 least slack of the full `kq_iir` before placement (+97.2 ps).
 
 The results below were measured with `make pnr PNR_UNIT=<unit>`, one unit
-per call and up to three at a time on a shared 8-core machine, so the run
-times are longer than on an idle one. Cells include the hold buffers, slack
-is in ps and area in um2. The source column names the commit of the RTL or
-of the netlist that was laid out.
+per call and three to five at a time on an 8-core machine that also ran
+synthesis and the tests, at a load average of 25 to 55, so the run times are
+longer than on an idle one. Cells include the hold buffers, slack is in ps
+and area in um2. The source column names the commit of the RTL or of the
+netlist that was laid out. `kq_integrator` and `kq_barrier` were laid out from
+commit 0efcbf1, and their RTL has not changed since.
 
 | Unit | Source | Cells | Macros | Area | Setup WC | Hold WC | Setup BC | Hold BC | Unrouted | DRC | Time (min) | Peak (GB) | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -239,33 +253,25 @@ was routed on RTL from before the registered channel boundaries. The corner
 step of `kq_fir_leaf` was run a second time alone, and its time includes both
 runs.
 
-The units below have no finished layout. The cell counts are those of the
-flat synthesis for units from the RTL, and those of the netlists of
-`make synth` at commit 0bae760 for the channel and shared units. Slack
-before placement is the worst setup slack of the flat synthesis at the slow
-corner without wire load. The layouts wait for a machine that can run them, and the channel and shared
-units should then be cut from netlists of the RTL that is released.
+The units below have no finished layout. Cell counts are those of the flat
+synthesis for units from the RTL and of the netlists of `make synth` for the
+channel and shared units. Slack before placement is the worst setup slack of
+the flat synthesis at the slow corner without wire load.
 
-| Unit | Cells | Reason |
+| Unit | Cells | State |
 |---|---|---|
-| `kq_qmc` | 32,047 | stopped in detailed routing at 7 GB to leave memory for other jobs. After global routing the flow reported setup +65.0 ps and hold +36.5 ps |
-| `kq_iir_syn` | 27,804 | not run. The first build, with both state loops in full, was over the limit at 47,565 cells and was stopped. The state loop had +1487.0 ps before placement |
-| `kq_ddc` | 17,466 | not run, +607.4 ps before placement |
-| `kq_ro_nco` | 10,698 | not run, +1002.4 ps before placement |
-| `kq_discriminator` | 13,075 | not run, +810.1 ps before placement |
-| `kq_charge_sense` | 25,075 | not run, +1163.1 ps before placement |
-| `kq_stats_syn` | 34,416 | not run, +1245.9 ps before placement |
-| `kq_env_interp` | 18,609 | not run, +833.6 ps before placement |
-| `kq_env_mix` | 24,679 | not run, +596.6 ps before placement |
-| `kq_link_syn` | not synthesized | not run. It is built with `make synth SYN_TOP=kq_link_syn` and laid out with `make pnr PNR_UNIT=kq_link_syn` |
-| `kq_prog_fetch`, `kq_nco`, `kq_env_mem`, `kq_ch_regs` | 4,782, 27,232, 22,281, 8,154 | not run |
-| `kq_decode`, `kq_issue` | 5,343, 13,282 | not run, and their RTL was still changing |
-| `kq_trigger`, `kq_env_host`, `kq_barrier`, `kq_timebase`, `kq_meas`, `kq_errlog`, `kq_capture` | 1,742, 2,519, 4,034, 4,190, 10,247, 18,351, 20,701 | not run |
-| `kq_host_regs`, `kq_reg_xbar`, `kq_mem_port` | 643, 1,463, 16,517 | not run, and their RTL was still changing |
+| `kq_qmc` | 32,047 | second attempt still in detailed routing when the work stopped. The first was stopped at the same step for memory, with setup +65.0 ps and hold +36.5 ps after global routing |
+| `kq_ro_nco` | 10,698 | failed: the router was killed by the kernel's out-of-memory handler at 80 % of detailed routing (2,280 open violations), when layouts, synthesis and tests shared the memory. +1002.4 ps before placement |
+| `kq_prog_fetch` | 4,782 | failed: detailed placement after clock-tree synthesis could not place the 4,498 hold buffers on the paths from its inputs into its two macros. `syn/config.mk` now gives it 25 % utilization, and that second attempt was still running when the work stopped |
+| `kq_env_host` | 2,519 | failed at pin placement: 4,906 ports need a die perimeter of 471 um, and 40 % utilization gives 103 um. `syn/config.mk` now sizes its die at 130 by 130 um, and that second attempt was still running when the work stopped |
+| `kq_env_mix`, `kq_link_syn`, `kq_decode` | 24,679, 10,641, 5,337 | first attempt still running when the work stopped |
+| `kq_iir_syn`, `kq_ddc`, `kq_discriminator`, `kq_charge_sense`, `kq_stats_syn`, `kq_env_interp` | 27,804, 17,466, 13,075, 25,075, 34,416, 18,609 | not started. Slack before placement +1487.0, +607.4, +810.1, +1163.1, +1245.9 and +833.6 ps |
+| `kq_nco`, `kq_env_mem`, `kq_ch_regs`, `kq_issue` | 26,765, 21,667, 6,880, 13,207 | not started. `kq_issue` has changed since 0efcbf1 (the SYNC_BROKEN halt, the link stop and the removed underrun halt), so it needs a channel netlist of the current RTL |
+| `kq_trigger`, `kq_timebase`, `kq_meas`, `kq_errlog`, `kq_capture`, `kq_host_regs`, `kq_reg_xbar`, `kq_mem_port` | from the netlists of 0bae760: 1,742, 4,190, 10,247, 18,351, 20,701, 643, 1,463, 16,517 | not started. All but `kq_meas` changed after 0efcbf1, so they need a top-level netlist of the current RTL |
 
-Every "not run" unit waited in a queue behind the runs above, because the
-shared machine allowed three layouts at a time and none while a full-design
-timing or gate-level run needed the memory.
+The layouts ran on a machine shared with synthesis, eight to eleven
+verification and design jobs and the test runs, which left room for three to
+five layouts at a time and cost one of them to the out-of-memory handler.
 
 ### Gate level
 
