@@ -237,8 +237,10 @@ per call and three to five at a time on an 8-core machine that also ran
 synthesis and the tests, at a load average of 25 to 55, so the run times are
 longer than on an idle one. Cells include the hold buffers, slack is in ps
 and area in um2. The source column names the commit of the RTL or of the
-netlist that was laid out. `kq_integrator` and `kq_barrier` were laid out from
-commit 0efcbf1, and their RTL has not changed since.
+netlist that was laid out. `kq_barrier` was laid out from commit 0efcbf1 and
+has not changed since. `kq_integrator` has since lost the clear of its sum on
+a first mark without a sample (three lines, a smaller circuit), so its row is
+of the earlier RTL.
 
 | Unit | Source | Cells | Macros | Area | Setup WC | Hold WC | Setup BC | Hold BC | Unrouted | DRC | Time (min) | Peak (GB) | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
