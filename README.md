@@ -316,42 +316,39 @@ testbench passes on the RTL under Verilator.
   least value, no trigger was late, because the test traffic does not force
   the full L_LINK_WAIT at both hops in one trigger. Lateness is shown at
   L_LINK 60 only. Most chain tests run on one or two seeds.
-* `make pnr` has passed on three units only, `kq_fir_leaf`, `kq_skew` and
-  `kq_sincos`. The layout of `kq_qmc` was stopped in detailed routing to free
-  memory. The other units of the layout list were not started, because one
-  layout of 35,000 cells took nearly three hours and 11 GB on this shared
-  machine: `kq_iir_syn`, `kq_ddc`,
-  `kq_ro_nco`, `kq_integrator`, `kq_discriminator`, `kq_charge_sense`,
-  `kq_stats_syn`, `kq_env_interp`, `kq_env_mix`, `kq_link_syn`, the channel units
-  (`kq_prog_fetch`, `kq_decode`, `kq_issue`, `kq_nco`, `kq_ch_regs`,
-  `kq_env_mem`) and the shared units. `kq_iir` and `kq_stats` are laid out
-  only at reduced sizes. So the requirement that a release passes
-  `make pnr` is not met.
+* `make pnr` has passed on five units: `kq_fir_leaf`, `kq_skew`,
+  `kq_sincos`, `kq_integrator` (of the RTL before a three-line change) and
+  `kq_barrier`. This was the second attempt at the layouts. `kq_ro_nco` was
+  killed by the out-of-memory handler in detailed routing, `kq_prog_fetch` and
+  `kq_env_host` failed (hold buffers that detailed placement could not place,
+  and more ports than pin positions) and were started again with the
+  settings of `syn/config.mk` that fix them, and `kq_qmc`, `kq_env_mix`,
+  `kq_link_syn` and `kq_decode` were still running when the work stopped. The
+  other units were not started. The table under Layout gives each unit's state
+  and its best figure. `kq_iir` and `kq_stats` are laid out only at reduced
+  sizes. So the requirement that a release passes `make pnr` is not met.
 * `make gate` cannot run the full linked netlist of eight channels in
-  Icarus on this 24 GB machine (estimated at 47.5 GB). Verilator ran out of memory at a 10 GB cap while
-  reading the same netlist, and on the top level alone it had not finished
-  after 27 minutes. Channels 1 to 7 have not run at gate level, and their
-  straps were checked only by the netlist link. The gate-level runs used a
-  top-level netlist from before the capture reset change.
+  Icarus on this 24 GB machine (estimated at 47.5 GB), and Verilator ran out
+  of memory at a 10 GB cap while reading the same netlist (commit 0efcbf1).
+  Channels 1 to 7 have not run at gate level, and their straps were checked
+  only by the netlist link. The Icarus runs used a top-level netlist from
+  before the capture reset change, and no netlist with the chip link has run
+  at gate level.
 * The full-design timing of `make synth` was made on an earlier commit of
-  the RTL (see Synthesis). The current channel was synthesized and timed
-  alone, and it was linked with a top-level netlist from before the capture
-  reset change, but that linked netlist was not timed, because the timing run
-  needs 12 GB and the memory went to the gate-level run.
-* The RDO arbitration stage and several issue-engine inputs at the channel
-  boundary (trigger edges, barrier release and failure flags) pass more than a
-  short decode after their boundary flops: the 5-bit bit and input compares
-  against every lower channel, the acceptance logic that reads the busy and
-  update-mode state of the inputs, the error-code priority and the ownership
-  decodes. Before placement their worst slack is +1258.2 ps (`make synth`),
-  but no channel or top-level unit with these paths has been placed.
+  the RTL (see Synthesis). The channel and the top level of 0efcbf1 were
+  synthesized, but their linked netlist was not timed, because the timing run
+  needs 12 GB that the machine did not have free. The chip link has been
+  timed alone only (`kq_link_syn`, +1220.6 ps), not inside the full design,
+  and the boundary paths of specification section 8.4 were not timed again.
 * Rows `env_01` and `readout_01` of the mutant table are waived: the first
   as equivalent, the second because it only changes the sums of a shot that
-  is already invalid. The `eqy` script of `env_01` has not closed its
-  proof, so `make mutants` reports the row as `UNPROVED` and fails. For the
-  partition that holds the descriptor outputs and the host read data, the
-  base case holds to depth 4 but the induction step finds a counterexample
-  at depths 2 and 4, and no strengthening has been written.
+  is already invalid. The `eqy` script of `env_01` has not closed its proof:
+  for the partition that holds the descriptor outputs and the host read data,
+  the base case holds to depth 4 but the induction step finds a
+  counterexample at depths 2 and 4, and no strengthening has been written.
+  `make mutants` reports the row as `KNOWN-UNPROVED` and does not count it.
+  The reason given for `readout_01` was written before the readout reset fix
+  (design review RTL-21) and has not been checked against the new RTL.
 * The proof that the issue queue is never empty at a decision assumes that
   the time base sends go once per prime and no earlier than 7 cycles after
   it. The time base is not proved to do so. The proof also rests on the word
@@ -414,9 +411,6 @@ testbench passes on the RTL under Verilator.
   queue full or a follower's DOWN trigger queue full, so `LINK_EVENT_FULL` and
   the follower's `LINK_TX_FULL` are checked only by the bound checker's lane
   rule.
-* `kq_link_syn` has not been synthesized, so the timing of the link unit is
-  not known. Its longest paths are the 48-bit arrival, late and load-time sums
-  of the receive stage and the 48-bit target compare of the event queue.
 * The master counts a TRIGGER frame in its DOWN queue until the frame's last
   word has left the port, so a trigger can be refused while the port has
   already freed the frame's slot (specification section 12.6).
