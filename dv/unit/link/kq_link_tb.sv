@@ -689,6 +689,23 @@ module kq_link_tb;
     end
 
     // -------------------------------------------------------------------------
+    // TRIM while LOCKED
+    // -------------------------------------------------------------------------
+
+    // The equal results that keep coming in LOCKED must not take the delay
+    // again, so a new TRIM stays out of DELAY until the next measurement.
+    $display("trim while locked");
+    write_reg(1, RegLinkTrim, 5);
+    idle_cycles(900);
+    read_reg(1, RegLinkDelay, value);
+    expect_equal("chip 1 delay after a TRIM write in LOCKED", value[15:0],
+                 hop_fixed[0] + up_latency[1]);
+    expect_equal("chip 1 state after a TRIM write", state[1], LINK_LOCKED);
+    expect_equal("chip 1 records after a TRIM write", records[1].size(), 0);
+    write_reg(1, RegLinkTrim, 0);
+    check_times_equal("after a TRIM write");
+
+    // -------------------------------------------------------------------------
     // Link triggers
     // -------------------------------------------------------------------------
 
