@@ -993,6 +993,67 @@ module kq_link_tb;
     show_records();
 
     // -------------------------------------------------------------------------
+    // Room after the last word of a TRIGGER
+    // -------------------------------------------------------------------------
+
+    // Two edges in a row fill the DOWN trigger queue, and a third edge is
+    // judged in each cycle around the one in which the last word of the first
+    // frame is on the line. It may only be taken from the cycle after.
+    $display("trigger queue room");
+    begin
+      int accepted;
+      int refused_count;
+      accepted      = 0;
+      refused_count = 0;
+      for (int spacing = 6; spacing <= 11; spacing++) begin
+        int    index;
+        time_t decision;
+        time_t last_word_time;
+        logic  room;
+        int    third_firings;
+        clear_monitors();
+        @(negedge clk);
+        edge_time = now[Master] - 1;
+        for (int k = 0; k <= spacing; k++) begin
+          pin_edge[Master] = k == 0 ? 4'b0001 : k == 1 ? 4'b0010 : k == spacing ? 4'b0100 : 4'b0000;
+          @(negedge clk);
+        end
+        pin_edge[Master] = 4'b0000;
+        idle_cycles(300);
+
+        index = find_sent(Master, 1, FRAME_TRIGGER, edge_time, 0);
+        expect_equal($sformatf("first TRIGGER at spacing %0d found", spacing), index >= 0, 1);
+        if (index >= 0) begin
+          last_word_time = sent[Master][1][index].at + LinkFrameWords - 1;
+          decision       = edge_time + spacing + LLinkEdge;
+          room           = decision > last_word_time;
+          third_firings  = 0;
+          foreach (firings[Master][k]) begin
+            if (firings[Master][k].lines == 4'b0100) begin
+              third_firings++;
+              expect_equal($sformatf("third trigger fire time at spacing %0d", spacing),
+                           firings[Master][k].at, edge_time + spacing + LinkTrigLatencyReset);
+            end
+          end
+          $display("spacing %0d: decision %0d, last word %0d, room %0d", spacing, decision,
+                   last_word_time, room);
+          expect_equal($sformatf("third trigger firings at spacing %0d", spacing), third_firings,
+                       room ? 1 : 0);
+          expect_equal($sformatf("master TX_FULL records at spacing %0d", spacing), count_records(
+                       Master, ERR_LINK_TX_FULL), room ? 0 : 1);
+          if (room) begin
+            accepted++;
+          end else begin
+            expect_record(Master, ERR_LINK_TX_FULL, LinkLaneTx, decision, 16'h0400);
+            refused_count++;
+          end
+        end
+      end
+      expect_equal("third triggers taken in the sweep", accepted > 0, 1);
+      expect_equal("third triggers refused in the sweep", refused_count > 0, 1);
+    end
+
+    // -------------------------------------------------------------------------
     // End
     // -------------------------------------------------------------------------
 
