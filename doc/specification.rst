@@ -1181,6 +1181,12 @@ samples of ADC cycles up to *E* (section 5.4), and its last raw record carries
 the samples left over. A window ended before its first sample makes no raw
 record. Raw capture enabled by a CTRL write accepted in cycle *C* while a
 window is open starts with the sample of ADC cycle *C* + 1, with its index.
+Raw capture turned off by a CTRL write accepted in cycle *C* takes no sample
+after ADC cycle *C*. A record left open then completes in cycle *C* + 2 with
+the samples it holds and is admitted or dropped like any other record. CTRL
+is locked while a raw record is open (section 9.4.3), so a record cut short
+this way holds the two samples of ADC cycle *C*, its first cycle. Turning the
+stream on again in the same window starts a new record as above.
 
 With integrated capture enabled, every result that a readout input writes
 produces one record in its write cycle. That includes the invalid result of a
@@ -1219,7 +1225,9 @@ cycle *t* + 2. The first drop after capture was enabled or DROPS was cleared
 is logged (``CAPTURE_OVERFLOW``) with time *t* + 1. A DROPS write or a CTRL
 write that sets an enable while none was set, accepted in cycle *C*, clears
 bit 2 in cycle *C* + 2, unless a record that completes in cycle *C* is
-dropped. The readout never waits for capture.
+dropped. A record that completes in cycle *C* is already after the write, so
+its drop is logged even when an earlier drop was. The readout never waits
+for capture.
 
 * The engine accepts records: no drain is in progress, the engine is not
   stopped, and a drain did not end in cycle *t* - 1. A capture reset accepted
@@ -1262,6 +1270,9 @@ STATUS read accepted in *C* returns the state of cycle *C* + 1.
 * Every record admitted before cycle *t* has been written and the B handshake
   of its burst took place before cycle *t*.
 
+While any CTRL enable is set, CTRL, BASE and SIZE are locked in every cycle
+in which STATUS bit 0 is clear. A write to them is judged in cycle *C* + 1.
+
 9.4.4 Drain and errors
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1286,6 +1297,31 @@ of the ring. After an error stop WPTR and RPTR keep their values, and once the
 stop is cleared the engine writes the next record at WPTR. While the drain is
 in progress a write to a capture register other than CMD completes with SLVERR
 (``SOFT_RESET``).
+
+9.4.5 Interrupt causes
+~~~~~~~~~~~~~~~~~~~~~~
+
+The engine drives causes 3 to 5 of IRQ_STATUS. The cycles in which each cause
+is set and cleared are listed below. RPTR and THRESHOLD written in cycle *C*
+hold their new value from cycle *C* + 2, and WPTR is taken as it stands in
+each cycle.
+
+==========  ==================================================  ==============================
+Cause       Set in cycle *t*                                    Cleared
+==========  ==================================================  ==============================
+threshold   THRESHOLD of cycle *t* - 1 is not zero and the      in every other cycle
+            bytes held in cycle *t* - 2, (WPTR - RPTR) mod
+            SIZE, are at least THRESHOLD of cycle *t* - 1
+overflow    *t* = *d* + 3 for a record that completes in        by a write of IRQ_STATUS
+            cycle *d* and is dropped                            with bit 4 set
+error       *t* = *e* + 2 for the response whose handshake      by a write of IRQ_STATUS
+            in cycle *e* stops the engine                       with bit 5 set
+==========  ==================================================  ==============================
+
+An IRQ_STATUS write accepted in cycle *C* clears its causes from cycle *C* + 2,
+unless the cause is set again in that cycle. Writing bit 3 has no effect. A
+response other than OKAY that comes while the engine is already stopped sets
+no cause.
 
 10 Errors
 =========
@@ -1420,7 +1456,11 @@ Lane      Source  Events
 
 A round-robin arbiter moves one pending record per cycle into a 16-entry log
 FIFO while the FIFO has room. It takes the lowest occupied lane above the lane it took last, or the
-lowest occupied lane when there is none above. An event that finds its lane
+lowest occupied lane when there is none above. A record that entered its lane
+in cycle *t* + 1 can be moved from cycle *t* + 2, and a record moved in cycle
+*m* is held in the FIFO from cycle *m* + 1. LOG_STATUS, LOG_INFO and the log
+cause count it from then on, so the record of an event in cycle *t* is read
+from cycle *t* + 3 at the earliest. An event that finds its lane
 still occupied increments the drop counter instead, so every event is either
 recorded or counted. A lane that is emptied in a cycle takes a new event in
 that same cycle. A sticky flag per source records that the source reported
