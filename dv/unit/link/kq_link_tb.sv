@@ -1054,6 +1054,62 @@ module kq_link_tb;
     end
 
     // -------------------------------------------------------------------------
+    // Gap found by a BEACON
+    // -------------------------------------------------------------------------
+
+    // A lost TRIGGER with no TRIGGER after it is found by the next BEACON.
+    $display("gap found by a BEACON");
+    write_reg(1, RegLinkEchoInterval, 256);
+    wait_locked(1, 5000);
+    wait_locked(2, 5000);
+    clear_monitors();
+    hop_corrupt[1] = 1'b1;
+    write_reg(Master, RegLinkTrigger, 32'b0001);
+    idle_cycles(600);
+    expect_record(2, ERR_LINK_CRC, LinkLaneUpRx, -1, 0);
+    expect_equal("chip 2 gap records from a BEACON", count_records(2, ERR_LINK_GAP), 1);
+    expect_equal("chip 2 marks after a BEACON gap", marks[2] >= 1, 1);
+    expect_equal("chip 2 state after a BEACON gap", state[2], LINK_LOCKED);
+
+    // -------------------------------------------------------------------------
+    // Echo result change in LOCKED
+    // -------------------------------------------------------------------------
+
+    // A longer UP line on the second hop with the same receive latency in the
+    // reply changes RTT and r_down by 2 and leaves D where it was. Chip 1
+    // still carries the asymmetry of the first hop, so chip 2 is compared with
+    // chip 1.
+    $display("echo result change");
+    read_reg(2, RegLinkDelay, value);
+    begin
+      logic [31:0] delay_before;
+      delay_before = value;
+      clear_monitors();
+      down_latency[1] = down_latency[1] + 2;
+      idle_cycles(600);
+      expect_equal("chip 2 RTT records", count_records(2, ERR_LINK_RTT) >= 1, 1);
+      wait_locked(2, 5000);
+      read_reg(2, RegLinkDelay, value);
+      expect_equal("chip 2 delay after an RTT change", value[15:0], delay_before[15:0]);
+      expect_equal("chip 2 RTT after an RTT change", value[31:16], delay_before[31:16] + 2);
+      @(negedge clk);
+      expect_equal("chip 2 time against chip 1 after an RTT change", now[2], now[1]);
+    end
+
+    // -------------------------------------------------------------------------
+    // Unmapped offset
+    // -------------------------------------------------------------------------
+
+    // The link does not answer an offset past DROPS, so the host can report it.
+    @(negedge clk);
+    reg_valid[1] = 1'b1;
+    reg_write[1] = 1'b0;
+    reg_addr[1]  = RegLinkBase | RegAddrWidth'(RegLinkDrops + 8'h04);
+    @(negedge clk);
+    reg_valid[1] = 1'b0;
+    expect_equal("ack of an unmapped link offset", reg_ack[1], 0);
+
+    // -------------------------------------------------------------------------
     // End
     // -------------------------------------------------------------------------
 
