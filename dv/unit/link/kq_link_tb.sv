@@ -1097,6 +1097,30 @@ module kq_link_tb;
     end
 
     // -------------------------------------------------------------------------
+    // Restart without UP valid and the largest ECHO_COUNT
+    // -------------------------------------------------------------------------
+
+    // The count of equal results stops at 15 and stays there in LOCKED.
+    $display("restart without UP valid");
+    clear_monitors();
+    @(negedge clk);
+    up_valid_in[2] = 1'b0;
+    idle_cycles(20);
+    write_reg(2, RegLinkEchoCount, 15);
+    write_reg(2, RegLinkCmd, 1);
+    idle_cycles(4);
+    expect_equal("chip 2 state after a restart without UP valid", state[2], LINK_DOWN);
+    @(negedge clk);
+    up_valid_in[2] = 1'b1;
+    wait_locked(2, 8000);
+    idle_cycles(600);
+    read_reg(2, RegLinkDelay, value);
+    expect_equal("chip 2 delay after 15 equal results", value[15:0],
+                 hop_fixed[1] + up_latency[2] + 1);
+    expect_equal("chip 2 state after 15 equal results", state[2], LINK_LOCKED);
+    expect_equal("chip 2 RTT records after 15 equal results", count_records(2, ERR_LINK_RTT), 0);
+
+    // -------------------------------------------------------------------------
     // Unmapped offset
     // -------------------------------------------------------------------------
 
