@@ -6,28 +6,34 @@ program and builds every pulse from the parameters of its instructions: a
 four-frame NCO, an envelope with stretch and interpolation, amplitude scaling
 and an output conditioning chain, at four 16-bit samples per cycle on its I
 and Q DAC lanes. Two readout inputs demodulate ADC samples into single-shot
-outcomes that steer conditional instructions on every channel.
+outcomes that steer conditional instructions on every channel. A chip link
+shares one time base and deterministic-latency triggers between several chips
+in a chain.
 
 The specification is `doc/specification.rst`, the ports and registers are in
 `doc/interface.rst`, the test plan is `doc/test_plan.rst`, and the design
 review table is `doc/design_review.rst`.
 Software sees the block through `sw/kq_regs.h`.
 
-This is release 1.0. Every feature of the requirements is built and tested at
-the top level, and no data corruption or hang is known. The physical sign-off
-is incomplete: `make synth` has timed the full design, but `make pnr` has laid
-out only some units and the gate-level checks ran on a reduced netlist. Both
-are listed under known issues.
+This is a release candidate. The sequencer and the chip link are built and
+tested at the top level, and no data corruption or hang is known. It is not a
+release, because `make pnr` has not passed on every unit and the gate-level
+checks ran on reduced netlists. Both are listed under known issues.
 
 ## Block diagram
 
 ```
  AXI4-Lite --> kq_host_regs --register bus--> register block of every unit
  AXI4 slave -> kq_mem_port --memory bus--> program banks, envelope copies, weights
-                              +----------------- kq_channel x8 ------------------+
- trig_i ----> kq_trigger --+  | kq_prog_fetch -> kq_decode -> queue -> kq_issue   |
- kq_timebase --------------+->|   kq_nco (4 frames, feedback rules) -+            |
- kq_barrier <------------->+  |   kq_env (envelope, slew, mixing) ---+-> kq_cond  |
+ link UP, DOWN <-> kq_link (frames, echo, lock, timed events)
+                     | time-base load, stop     | link edges, broken lines
+                     v                          v
+ kq_timebase <--------+    trig_i -----> kq_trigger
+      |                                         |
+      |                       +----------------- kq_channel x8 ------------------+
+      +---------------------->| kq_prog_fetch -> kq_decode -> queue -> kq_issue   |
+ kq_barrier <---------------->|   kq_nco (4 frames, feedback rules) -+            |
+                              |   kq_env (envelope, slew, mixing) ---+-> kq_cond  |
                               |   kq_cond: matrix, FIR, IIR, saturation, skew -> DAC
                               +-------^----------------------------+-------------+
                               outcomes|                RDO requests|
@@ -69,6 +75,13 @@ testbench.
   a flop. RDOs are announced three cycles ahead, the arbitration and the
   outcome view are registered, the barrier works on registered arrivals, and
   each channel holds its own envelope copy.
+* Chip link: two 16-bit word ports (UP and DOWN) with CRC-checked frames,
+  delay measurement by echo with the PHY's receive latencies and a trim,
+  alignment of the time base only while the chip is idle, lock monitoring
+  with an optional stop of the channels, link-sourced trigger lines fired by a
+  four-entry timed event queue in the same master cycle on every chip, and
+  numbered trigger frames whose gaps mark the lines broken so that a SYNC
+  halts rather than resumes one trigger late.
 * Capture: raw window samples and integrated results written as 32-byte
   records into a host ring buffer over the AXI4 master, with drops counted,
   error stop and drain. A capture reset empties the ring.
@@ -98,7 +111,8 @@ each and a closing line `N passed, N failed`:
 * `make formal`: every SymbiYosys proof in `dv/formal`, on half the cores
   (`FORMAL_JOBS` sets the number).
 * `make mutants`: every active row of the mutant table, `MUTANT_JOBS` rows
-  at once (all cores by default).
+  at once (all cores by default), and the `eqy` proof of every waived row
+  that has one.
 
 The physical targets use the OpenROAD flow scripts for ASAP7 and are not part
 of `make ci`. They are listed below.
@@ -135,9 +149,9 @@ Each figure below names the make target and test that measured it.
 | IIR against SciPy `lfilter` on the same codes, time constants 64 and 2^20 samples | worst 0.503 LSB | 0.53125 LSB, the specification's tolerance | `make test` (`condchain_scipy`) |
 | DAC stream of a DC pulse against SciPy `lfilter` | worst 0.5006 LSB | 0.53125 LSB | `make test` (`top_dac_lfilter`) |
 | Line and branch coverage of the shipped RTL, with no exclusions | 97.1 % of 1,551 line points, 97.5 % of 1,510 branch points | 90 % each | `make coverage` |
-| Cover points of the test plan (SVA cover statements and testbench counters) | 202 of 208 hit, the other 6 listed as unreachable | every point | `make coverage` |
-| Proofs | 17 of 17 runs pass: 10 proofs (7 unbounded, the memory port bounded at 22, 18 and 18 cycles) and 7 cover runs that reach the proved states | all | `make formal` |
-| Mutants killed | 34 of 34 active rows, 2 rows waived, 6 rows left, 18 control and 18 datapath among the 36 live rows | every active row, at most 2 waived, half of the rows in control logic | `make mutants` |
+| Cover points of the test plan (SVA cover statements and testbench counters) | 202 of 208 hit. The other 6 (a QUEUE_UNDERRUN halt or record and a register read with SLVERR) were since replaced by proofs and removed, and the coverage run has not been repeated | every point | `make coverage` |
+| Proofs | 22 of 23 runs pass: 12 of 13 proofs (9 unbounded, the memory port bounded at 22, 18 and 18 cycles) and 10 cover runs that reach the proved states. `kq_barrier` reached the 900 s limit of `make formal` undecided on a machine at a load average near 35, and passed when run alone (166 s of processor time) | all | `make formal` with `FORMAL_JOBS=2` |
+| Mutants killed | 40 of 40 active rows (34 in the last full run, the 6 rows added since and 3 rows whose files changed run alone), 2 rows waived, the `eqy` proof of `env_01` not closed, 7 rows left, 21 control and 21 datapath by operator among the 42 live rows | every active row, at most 2 waived, half of the rows in control logic | `make mutants`, `mutants.py run` for single rows |
 
 ## Physical design
 
@@ -257,7 +271,10 @@ START through the AXI ports and checks one pulse at the DAC ports of channel
 0. The flow estimates the memory of the full linked netlist from the channel
 run and, when it is over the cap (`GATE_MEMORY_GB`, 12 GB by default), runs
 the top level with channel 0 linked and empty shells in the other seven
-slots. The runs below used the top-level netlist of commit 58d164a (before
+slots. A third run puts the full linked netlist into Verilator, where the
+channel netlist is compiled once for the eight slots and the flops start
+from random values. It writes a program and a START for all eight channels
+and checks each channel's pulse at the DAC ports. The runs below used the top-level netlist of commit 58d164a (before
 the capture reset change) and the channel netlist of the current channel
 RTL, with a cap of 10 GB.
 
@@ -268,9 +285,14 @@ RTL, with a cap of 10 GB.
 | directed pulse | full linked netlist | not run, estimated at 47.5 GB | | |
 | reset | top level with channel 0 | pass, 0 of 35 outputs unknown | 239 s | 8.6 GB |
 | directed pulse | top level with channel 0 | pass, pulse at the DAC from 34 to 45 cycles after the START write, as on the RTL | 253 s | 8.6 GB |
+| directed pulse on eight channels, Verilator | full linked netlist (commit 0efcbf1) | fail, out of memory in Verilator at the 10 GB cap before any code was built | 327 s | 10.2 GB |
 
-`make gate` closes with 3 passed and 2 failed, because the two runs of the
-full netlist count as failed when they cannot run.
+The runs of the full netlist count as failed when they cannot run. The
+Verilator row was run on its own with a cap of 10 GB, and the Icarus rows
+come from the earlier run, which closed with 3 passed and 2 failed. With the
+Verilator run added, `make gate` will close with 3 passed and 3 failed on
+these netlists, but it has not been run whole since. The eight-channel
+testbench passes on the RTL under Verilator.
 
 ## Known issues
 
@@ -286,8 +308,9 @@ full netlist count as failed when they cannot run.
   only at reduced sizes. So the requirement that a release passes
   `make pnr` is not met.
 * `make gate` cannot run the full linked netlist of eight channels in
-  Icarus on this 24 GB machine (estimated at 47.5 GB), so it closes with 3
-  passed and 2 failed. Channels 1 to 7 have not run at gate level, and their
+  Icarus on this 24 GB machine (estimated at 47.5 GB). Verilator ran out of memory at a 10 GB cap while
+  reading the same netlist, and on the top level alone it had not finished
+  after 27 minutes. Channels 1 to 7 have not run at gate level, and their
   straps were checked only by the netlist link. The gate-level runs used a
   top-level netlist from before the capture reset change.
 * The full-design timing of `make synth` was made on an earlier commit of
@@ -302,20 +325,27 @@ full netlist count as failed when they cannot run.
   update-mode state of the inputs, the error-code priority and the ownership
   decodes. Before placement their worst slack is +1258.2 ps (`make synth`),
   but no channel or top-level unit with these paths has been placed.
-* Rows `env_01` and `readout_01` of the mutant table are waived: the first as
-  equivalent by reasoning only (no `eqy` proof was made), the second because
-  it only changes the sums of a shot that is already invalid. Three rows
-  (`nco_01`, `readout_04` and `filter_03`) apply a decision operator to a
-  datapath line and are counted as datapath. Counted by operator, the 36 live
-  rows would split 21 control and 15 datapath.
+* Rows `env_01` and `readout_01` of the mutant table are waived: the first
+  as equivalent, the second because it only changes the sums of a shot that
+  is already invalid. The `eqy` script of `env_01` has not closed its
+  proof, so `make mutants` reports the row as `UNPROVED` and fails. For the
+  partition that holds the descriptor outputs and the host read data, the
+  base case holds to depth 4 but the induction step finds a counterexample
+  at depths 2 and 4, and no strengthening has been written.
+* The proof that the issue queue is never empty at a decision assumes that
+  the time base sends go once per prime and no earlier than 7 cycles after
+  it. The time base is not proved to do so. The proof also rests on the word
+  supply that `kq_fetch_supply` proves for fetch and decode, under that
+  proof's memory port rules.
+* A register target that refused a read would now be answered OKAY, because
+  the port takes a refusal for writes only. No target refuses a read, and the
+  bound checker of the port fails any simulation in which one does, but no
+  proof covers the targets.
 * The memory port proofs are bounded: 22 cycles for writes, 18 for reads and
   18 for the check that a write response waits until its burst has reached
   the target. No strengthening invariants for an unbounded k-induction of the
   port have been written. The wait check runs with reads idle and covers OKAY
   responses only.
-* Six cover points are listed as unreachable with their reasons: a halt or log
-  record with code `QUEUE_UNDERRUN` (four points) and an AXI4-Lite read with
-  SLVERR (two points).
 * The top-level model checks the log in the lane arbiter's order, except the
   records of the memory port, of capture and of refused capture register
   writes, whose event cycle it can only bound. Those may pass other records
@@ -338,9 +368,13 @@ full netlist count as failed when they cannot run.
   covers, gives exactly the two-sample record described for seeds 22 and 34,
   but the random test of that time never turned a stream off.
 * The capture interrupt causes and a raw stream turned off in mid-window are
-  checked by `top_cap_stream` and `random_cap` only. Their cover point
-  `capture_raw_stream_off` and the tests added with them have not been
-  through `make coverage`, so the coverage figures above are from before.
+  checked by `top_cap_stream` and `random_cap` only. `random_cap` turns
+  streams off and on, but its CTRL writes are mostly locked, and in seeds 100
+  to 115 none of them cut an open record short (counter
+  `capture_raw_stream_off` at zero), so that record is checked by
+  `top_cap_stream` alone. The counter and the tests added with it have not
+  been through `make coverage`, so the coverage figures above are from
+  before.
 * A multi-line AXI4 write to the envelope memory or the descriptor table that
   meets the lock of a START is judged line by line: the lines that reached the
   copies before the lock keep their new contents while the response is
