@@ -58,7 +58,10 @@ log records with the model, and fails on any assertion of the bound checkers.
        replies, a DOWN CRC error, relock after a
        change of receive latency, a BEACON off its cycle, the beacon timeout
        with the stop, restart, register refusals and the log records with
-       their lanes, codes, details and event cycles.
+       their lanes, codes, details and event cycles. A TRIM write in LOCKED
+       must leave DELAY unchanged, and a third master trigger is swept across
+       the last word of the first TRIGGER frame to check the room of the DOWN
+       queue in each cycle.
    * - ``cond_cond``, ``cond_ch_regs``, ``cond_channel``
      - Conditioning chain with skew, exact zero and clip counts, the channel
        registers, program-to-DAC timing of one channel, and its link stop and
@@ -480,14 +483,13 @@ full run.
        a full trigger queue, a BEACON, ECHO_REQ or ECHO_RSP sent ahead of a
        ready TRIGGER, a BEACON right after a TRIGGER and a replaced ECHO_RSP.
      - 7
-     - none in a coverage build of ``link_port`` with seed 1 (``make
-       coverage`` not yet run with them)
+     - none in a coverage run of ``link_port`` and ``link_unit`` with seeds
+       1 to 4 (section 4.3). ``make coverage`` not yet run with them
    * - ``kq_link_chk``
      - A time-base load of the link, a stop on lock loss, a full event queue
        and an event that fires two lines.
      - 4
-     - none in a coverage build of ``link_unit`` with seed 1 (``make
-       coverage`` not yet run with them)
+     - none in the same run as ``kq_cover_link_port``
 
 Condition 3 is illegal and halts at the issue decision. A condition field on
 RDO, WAIT, SYNC, BAR or END is a reserved bit, so the decoder halts the word
@@ -548,6 +550,56 @@ has not been through ``make coverage``. ``top_cap_stream`` hits it.
        pulses.
      - 19
      - none
+
+4.3 Chip link lines and branches
+--------------------------------
+
+The link benches were run alone under coverage (``scripts/coverage.py``
+with ``link_unit`` and ``link_port``). Over the shipped files they build
+(``rtl/link`` with the FIFO and the common files), they reached 97.4 % of
+156 line points and 96.5 % of 226 branch points, and over ``rtl/link`` alone
+148 of 152 line points and 204 of 212 branch points. The 11 cover points of
+``kq_cover_link_port`` and ``kq_link_chk`` were all hit in that run. The
+points of ``rtl/link`` that stay unreached are listed below with their
+reasons.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Point
+     - Reason
+   * - ``kq_link_port.sv`` lines 99 and 107
+     - Unreachable. The reply delay line is one stage long with the
+       specification's latencies, so the bodies of its shift loops are empty.
+   * - ``kq_link_lock.sv`` line 159, else
+     - Unreachable. A follower is in DOWN only while UP valid is low, so a
+       fall of UP valid never finds it there.
+   * - ``kq_link_echo.sv`` line 82, else
+     - Not reached. A running cadence sends a request when the timer equals
+       the interval, so the branch needs ECHO_INTERVAL at 0xffff and a fall
+       to DOWN in the cycle in which the timer reaches it.
+   * - ``kq_link_tx.sv`` line 258, saturated hold
+     - Unreachable. A waiting ECHO_RSP starts within two frames of its ready
+       cycle (proof ``kq_link_tx``), so the hold never reaches 0xffff.
+   * - ``kq_link_regs.sv`` line 274, DROPS saturated
+     - Not reached. DROPS saturates after 2^32 - 1 drops.
+   * - ``kq_link_lock.sv`` lines 273 and 460, else
+     - Not reached. The time since the last BEACON and the BEACON timer
+       saturate after 65,535 cycles without a good BEACON or with
+       BEACON_INTERVAL at 0, which is longer than the bench runs.
+   * - ``kq_link_lock.sv`` line 172
+     - Not reached. The bench does not change an echo result in the window
+       between the delay being taken and the alignment load.
+   * - ``kq_link_echo.sv`` line 155
+     - Not reached. The bench loses no ECHO_RSP while its request is
+       outstanding, so no request is abandoned.
+   * - ``kq_link_lock.sv`` line 580, else, and line 585
+     - Not reached. The bench does not fill a follower's event queue or a
+       follower's DOWN trigger queue (see the known issues).
+
+The points called unreachable are so by the argument given, and no proof was
+run for them.
 
 5 Corner cases
 ==============
@@ -859,3 +911,65 @@ and 32 from other work, and used 36 min of processor time. Most of a row's
 time is the Verilator build of its bench. The unmodified runs of the 13
 tests, needed when no fresh log is at hand, took another 9 min 36 s under
 the same conditions.
+
+6.4 Chip link rows
+------------------
+
+The link rows were drawn after that run from the files of ``rtl/link``,
+three with ``--kind control`` (seed 71) and three with ``--kind datapath``
+(seed 71). ``link_04`` does not build, so one more datapath row was drawn
+with seed 72. Each row was run alone with ``mutants.py run`` and its
+unmodified test. The results are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 28 12 14 34
+
+   * - Row
+     - Line
+     - Kind
+     - Test
+     - Verdict
+   * - ``link_01``
+     - BEACON cadence timer compare
+     - control
+     - ``link_unit``
+     - KILLED
+   * - ``link_02``
+     - event queue due time, *T* - 1
+     - control
+     - ``link_unit``
+     - KILLED
+   * - ``link_03``
+     - delay taken only in MEASURING
+     - control
+     - ``link_unit``
+     - KILLED by the TRIM check in LOCKED, which was added because the row
+       survived the bench without it
+   * - ``link_04``
+     - payload word position of the transmitter
+     - datapath
+     - ``link_port``
+     - left, Verilator ``-Wall`` stops on the case item that now overlaps the
+       CRC word (``CASEOVERLAP``)
+   * - ``link_05``
+     - CRC error counter increment
+     - datapath
+     - ``link_unit``
+     - KILLED
+   * - ``link_06``
+     - echo count of the receiver
+     - datapath
+     - ``link_port``
+     - KILLED
+   * - ``link_07``
+     - length of a TRIGGER frame on DOWN in the queue count
+     - datapath
+     - ``link_unit``
+     - KILLED by the sweep of a third master trigger, which was added
+       because the row survived the bench without it
+
+No link row is waived. With the link rows the table holds 56 rows: 46
+active, 2 waived and 8 left, with 24 control and 24 datapath rows among the
+48 live rows. The per-unit table above does not count the link rows, and
+``make mutants`` has not been run over the whole table since they were added.

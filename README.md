@@ -149,9 +149,11 @@ Each figure below names the make target and test that measured it.
 | IIR against SciPy `lfilter` on the same codes, time constants 64 and 2^20 samples | worst 0.503 LSB | 0.53125 LSB, the specification's tolerance | `make test` (`condchain_scipy`) |
 | DAC stream of a DC pulse against SciPy `lfilter` | worst 0.5006 LSB | 0.53125 LSB | `make test` (`top_dac_lfilter`) |
 | Line and branch coverage of the shipped RTL, with no exclusions | 97.1 % of 1,551 line points, 97.5 % of 1,510 branch points | 90 % each | `make coverage` |
+| Line and branch coverage of the chip link benches alone, over the shipped files they build | 97.4 % of 156 line points, 96.5 % of 226 branch points (`rtl/link` alone 148 of 152 and 204 of 212) | 90 % each | `scripts/coverage.py link_unit link_port` |
+| Cover points of the chip link (`kq_cover_link_port`, `kq_link_chk`) in the same run | 11 of 11 hit | every point | `scripts/coverage.py link_unit link_port` |
 | Cover points of the test plan (SVA cover statements and testbench counters) | 202 of 208 hit. The other 6 (a QUEUE_UNDERRUN halt or record and a register read with SLVERR) were since replaced by proofs and removed, and the coverage run has not been repeated | every point | `make coverage` |
 | Proofs | 22 of 23 runs pass: 12 of 13 proofs (9 unbounded, the memory port bounded at 22, 18 and 18 cycles) and 10 cover runs that reach the proved states. `kq_barrier` reached the 900 s limit of `make formal` undecided on a machine at a load average near 35, and passed when run alone (166 s of processor time) | all | `make formal` with `FORMAL_JOBS=2` |
-| Mutants killed | 40 of 40 active rows (34 in the last full run, the 6 rows added since and 3 rows whose files changed run alone), 2 rows waived, the `eqy` proof of `env_01` not closed, 7 rows left, 21 control and 21 datapath by operator among the 42 live rows | every active row, at most 2 waived, half of the rows in control logic | `make mutants`, `mutants.py run` for single rows |
+| Mutants killed | 46 of 46 active rows (34 in the last full run, the 12 rows added since, 6 of them in the chip link, and 3 rows whose files changed run alone), 2 rows waived, the `eqy` proof of `env_01` not closed, 8 rows left, 24 control and 24 datapath by operator among the 48 live rows | every active row, at most 2 waived, half of the rows in control logic | `make mutants`, `mutants.py run` for single rows |
 
 ## Physical design
 
@@ -387,6 +389,10 @@ testbench passes on the RTL under Verilator.
   queue full or a follower's DOWN trigger queue full, so `LINK_EVENT_FULL` and
   the follower's `LINK_TX_FULL` are checked only by the bound checker's lane
   rule.
+* `make coverage` has not been run to its end with the chip link. The link's
+  lines and branches were measured with its two benches alone, and the
+  points they leave unreached are listed in the Kembs-QCU Test Plan, section
+  4.3.
 * `kq_link_syn` has not been synthesized, so the timing of the link unit is
   not known. Its longest paths are the 48-bit arrival, late and load-time sums
   of the receive stage and the 48-bit target compare of the event queue.
