@@ -61,7 +61,9 @@ log records with the model, and fails on any assertion of the bound checkers.
        their lanes, codes, details and event cycles. A TRIM write in LOCKED
        must leave DELAY unchanged, and a third master trigger is swept across
        the last word of the first TRIGGER frame to check the room of the DOWN
-       queue in each cycle.
+       queue in each cycle. A gap found by a BEACON, an echo result change in
+       LOCKED with DELAY kept, a restart without UP valid, a lock with
+       ECHO_COUNT at 15 and an unmapped register offset close the run.
    * - ``cond_cond``, ``cond_ch_regs``, ``cond_channel``
      - Conditioning chain with skew, exact zero and clip counts, the channel
        registers, program-to-DAC timing of one channel, and its link stop and
