@@ -153,7 +153,7 @@ Each figure below names the make target and test that measured it.
 | Cover points of the chip link (`kq_cover_link_port`, `kq_link_chk`) in the same run | 11 of 11 hit | every point | `scripts/coverage.py link_unit link_port` |
 | Cover points of the test plan (SVA cover statements and testbench counters) | 202 of 208 hit. The other 6 (a QUEUE_UNDERRUN halt or record and a register read with SLVERR) were since replaced by proofs and removed, and the coverage run has not been repeated | every point | `make coverage` |
 | Proofs | 22 of 23 runs pass: 12 of 13 proofs (9 unbounded, the memory port bounded at 22, 18 and 18 cycles) and 10 cover runs that reach the proved states. `kq_barrier` reached the 900 s limit of `make formal` undecided on a machine at a load average near 35, and passed when run alone (166 s of processor time) | all | `make formal` with `FORMAL_JOBS=2` |
-| Mutants killed | 46 of 46 active rows (34 in the last full run, the 12 rows added since, 6 of them in the chip link, and 3 rows whose files changed run alone), 2 rows waived, the `eqy` proof of `env_01` not closed, 8 rows left, 24 control and 24 datapath by operator among the 48 live rows | every active row, at most 2 waived, half of the rows in control logic | `make mutants`, `mutants.py run` for single rows |
+| Mutants killed | 46 of 46 active rows (34 in the last full run, the 12 rows added since, 6 of them in the chip link, and 3 rows whose files changed run alone), 2 rows waived, the `eqy` proof of `env_01` not closed, 8 rows left, 24 control and 24 datapath by operator among the 48 live rows. `mutants.py locate` reports `env_04` gone on the current RTL, because its line has moved to `kq_env_mix.sv` | every active row, at most 2 waived, half of the rows in control logic | `make mutants`, `mutants.py run` for single rows |
 
 ## Physical design
 
