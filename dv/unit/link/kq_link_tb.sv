@@ -1075,10 +1075,10 @@ module kq_link_tb;
     // Echo result change in LOCKED
     // -------------------------------------------------------------------------
 
-    // A longer UP line on the second hop with the same receive latency in the
-    // reply changes RTT and r_down by 2 and leaves D where it was. Chip 1
-    // still carries the asymmetry of the first hop, so chip 2 is compared with
-    // chip 1.
+    // A larger DOWN receive latency on chip 1 lengthens the UP line of the
+    // second hop and changes RTT and r_down by 2, so D stays where it was.
+    // Chip 1 still carries the asymmetry of the first hop, so chip 2 is
+    // compared with chip 1.
     $display("echo result change");
     read_reg(2, RegLinkDelay, value);
     begin
