@@ -1598,6 +1598,10 @@ trigger line broken (section 12.6), because a trigger can have been missed
 while the chip was not locked. When CTRL.stop is set and a follower leaves
 LOCKED by one of the logged events, it also stops its channels (section 12.9).
 
+A chip that becomes master drops an ECHO_REQ still waiting on UP, and a follower that
+leaves LOCKED drops a BEACON still waiting on DOWN. Every frame of the UP port
+is handled with the role and state of its event cycle.
+
 12.4 Delay measurement
 ----------------------
 
@@ -1648,6 +1652,15 @@ the DELAY register and the follower goes to ALIGNING. In ALIGNING and LOCKED
 every accepted result is compared with the one that *D* was taken from, and a
 difference returns the follower to MEASURING with the count at one.
 
+The count is compared with ECHO_COUNT only when a result is accepted, so a
+follower that returns to MEASURING with the count at one takes *D* on a later
+result even when ECHO_COUNT is 1. STATUS.odd, DELAY and RX_LATENCY all
+describe the result that *D* was taken from. A reply is matched with the
+outstanding request in its event cycle. The first request after ``rst_n``
+carries echo sequence number 0, and the numbers run on through restarts and
+role changes. The latency in a reply is the DOWN receive latency presented in
+the cycle before its start word is sent.
+
 12.5 Alignment and lock
 -----------------------
 
@@ -1675,7 +1688,9 @@ refused, and a START accepted in *C* >= *L* is judged against the new time
 base. When the load is taken, the follower is LOCKED from cycle *L* + 1 and
 takes its expected trigger sequence number from the BEACON's payload. When it
 is refused, the follower stays in ALIGNING and uses the next good BEACON, so a
-running schedule never sees its time base jump.
+running schedule never sees its time base jump. The event queue must be empty
+in the event cycle of the BEACON, and a request is dropped when the follower
+leaves ALIGNING before cycle *L*.
 
 A good BEACON that arrives while a requested load is still unanswered is
 ignored. A follower that leaves ALIGNING in cycle *L* - 2 or earlier withdraws
@@ -1770,6 +1785,9 @@ When the halt falls in the cycle of the SYNC's timeout, the code is
 ``SYNC_BROKEN``. A BROKEN bit halts a SYNC on its line whatever the line's
 source, so the host clears it when it returns a line to its pin. So a chip that lost a trigger never resumes on a
 later one, which would leave it one trigger period behind the other chips.
+
+An event queue entry that fires in the cycle of a decision still counts, and
+it is free from the next cycle.
 
 12.7 Transmit order
 -------------------

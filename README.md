@@ -230,6 +230,7 @@ of the netlist that was laid out.
 | `kq_skew` | 0bae760 | 3,784 | 2 | 845.1 | +584.7 | +36.2 | +877.1 | +12.4 | 0 | 0 | 64.2 | 3.2 | pass |
 | `kq_fir_leaf` | 0bae760 | 38,784 | 0 | 4520.3 | +280.0 | +135.9 | +1296.7 | +43.8 | 0 | 0 | 166.9 | 11.2 | pass |
 | `kq_integrator` | 0efcbf1 | 2,331 | 0 | 243.7 | +623.5 | +38.9 | +1427.3 | +12.4 | 0 | 0 | 30.1 | 4.2 | pass |
+| `kq_barrier` | 0efcbf1 | 6,379 | 0 | 755.0 | +1664.1 | +43.4 | +1872.7 | +16.6 | 0 | 0 | 72.1 | 3.6 | pass |
 
 `kq_sincos` is part of `kq_nco` and serves as the quick check of the flow. It
 was routed on RTL from before the registered channel boundaries. The corner
@@ -377,6 +378,13 @@ testbench passes on the RTL under Verilator.
   `top_cap_stream` alone. The counter and the tests added with it have not
   been through `make coverage`, so the coverage figures above are from
   before.
+* Three chip link tests fail against the RTL. `top_link_states`: after
+  CTRL.follower is cleared, STATUS reads trigger sequence number 0 where the
+  model continues from the follower's expected number, and the specification
+  does not say which number a new master sends first. `top_link_align` runs
+  into the watchdog. `top_random_link` seed 2 sees a TRIGGER on DOWN from a
+  follower in DOWN that the model does not send, and seed 5 a LOG_STATUS one
+  record below the model's. None of these is analysed yet.
 * A multi-line AXI4 write to the envelope memory or the descriptor table that
   meets the lock of a START is judged line by line: the lines that reached the
   copies before the lock keep their new contents while the response is
