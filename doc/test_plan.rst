@@ -650,9 +650,14 @@ with ``link_unit`` and ``link_port``). Over the shipped files they build
 (``rtl/link`` with the FIFO and the common files), they reached 97.4 % of
 156 line points and 96.5 % of 226 branch points, and over ``rtl/link`` alone
 148 of 152 line points and 204 of 212 branch points. The 11 cover points of
-``kq_cover_link_port`` and ``kq_link_chk`` were all hit in that run. The
-points of ``rtl/link`` that stay unreached are listed below with their
-reasons.
+``kq_cover_link_port`` and ``kq_link_chk`` were all hit in that run. A
+second coverage run of the top-level link tests (``top_link_*`` without
+``top_link_align``, which hangs) added the echo result change in ALIGNING,
+an abandoned echo request and a follower's full event and DOWN trigger
+queues, so the two runs together reach 150 of 152 line points and 206 of 212
+branch points of ``rtl/link``. Every link counter of the harness was hit in
+that run except ``link_start_align``. The points of ``rtl/link`` that stay
+unreached are listed below with their reasons.
 
 .. list-table::
    :header-rows: 1
@@ -679,15 +684,6 @@ reasons.
      - Not reached. The time since the last BEACON and the BEACON timer
        saturate after 65,535 cycles without a good BEACON or with
        BEACON_INTERVAL at 0, which is longer than the bench runs.
-   * - ``kq_link_lock.sv`` line 172
-     - Not reached. The bench does not change an echo result in the window
-       between the delay being taken and the alignment load.
-   * - ``kq_link_echo.sv`` line 155
-     - Not reached. The bench loses no ECHO_RSP while its request is
-       outstanding, so no request is abandoned.
-   * - ``kq_link_lock.sv`` line 580, else, and line 585
-     - Not reached. The bench does not fill a follower's event queue or a
-       follower's DOWN trigger queue (see the known issues).
 
 The points called unreachable are so by the argument given, and no proof was
 run for them.
