@@ -398,7 +398,8 @@ testbench passes on the RTL under Verilator.
   the follower's `LINK_TX_FULL` are checked only by the bound checker's lane
   rule.
 * `make coverage` has not been run to its end with the chip link. The link's
-  lines and branches were measured with its two benches alone, and the
+  lines and branches were measured with its two benches alone and with the
+  top-level link tests apart from `top_link_align`, and the
   points they leave unreached are listed in the Kembs-QCU Test Plan, section
   4.3.
 * `kq_link_syn` has not been synthesized, so the timing of the link unit is
