@@ -689,6 +689,23 @@ module kq_link_tb;
     end
 
     // -------------------------------------------------------------------------
+    // TRIM while LOCKED
+    // -------------------------------------------------------------------------
+
+    // The equal results that keep coming in LOCKED must not take the delay
+    // again, so a new TRIM stays out of DELAY until the next measurement.
+    $display("trim while locked");
+    write_reg(1, RegLinkTrim, 5);
+    idle_cycles(900);
+    read_reg(1, RegLinkDelay, value);
+    expect_equal("chip 1 delay after a TRIM write in LOCKED", value[15:0],
+                 hop_fixed[0] + up_latency[1]);
+    expect_equal("chip 1 state after a TRIM write", state[1], LINK_LOCKED);
+    expect_equal("chip 1 records after a TRIM write", records[1].size(), 0);
+    write_reg(1, RegLinkTrim, 0);
+    check_times_equal("after a TRIM write");
+
+    // -------------------------------------------------------------------------
     // Link triggers
     // -------------------------------------------------------------------------
 
@@ -974,6 +991,147 @@ module kq_link_tb;
     expect_equal("chip 1 RTT records", count_records(1, ERR_LINK_RTT), 0);
     expect_equal("chip 1 marks after a late BEACON", marks[1], 1);
     show_records();
+
+    // -------------------------------------------------------------------------
+    // Room after the last word of a TRIGGER
+    // -------------------------------------------------------------------------
+
+    // Two edges in a row fill the DOWN trigger queue, and a third edge is
+    // judged in each cycle around the one in which the last word of the first
+    // frame is on the line. It may only be taken from the cycle after.
+    $display("trigger queue room");
+    begin
+      int accepted;
+      int refused_count;
+      accepted      = 0;
+      refused_count = 0;
+      for (int spacing = 6; spacing <= 11; spacing++) begin
+        int    index;
+        time_t decision;
+        time_t last_word_time;
+        logic  room;
+        int    third_firings;
+        clear_monitors();
+        @(negedge clk);
+        edge_time = now[Master] - 1;
+        for (int k = 0; k <= spacing; k++) begin
+          pin_edge[Master] = k == 0 ? 4'b0001 : k == 1 ? 4'b0010 : k == spacing ? 4'b0100 : 4'b0000;
+          @(negedge clk);
+        end
+        pin_edge[Master] = 4'b0000;
+        idle_cycles(300);
+
+        index = find_sent(Master, 1, FRAME_TRIGGER, edge_time, 0);
+        expect_equal($sformatf("first TRIGGER at spacing %0d found", spacing), index >= 0, 1);
+        if (index >= 0) begin
+          last_word_time = sent[Master][1][index].at + LinkFrameWords - 1;
+          decision       = edge_time + spacing + LLinkEdge;
+          room           = decision > last_word_time;
+          third_firings  = 0;
+          foreach (firings[Master][k]) begin
+            if (firings[Master][k].lines == 4'b0100) begin
+              third_firings++;
+              expect_equal($sformatf("third trigger fire time at spacing %0d", spacing),
+                           firings[Master][k].at, edge_time + spacing + LinkTrigLatencyReset);
+            end
+          end
+          $display("spacing %0d: decision %0d, last word %0d, room %0d", spacing, decision,
+                   last_word_time, room);
+          expect_equal($sformatf("third trigger firings at spacing %0d", spacing), third_firings,
+                       room ? 1 : 0);
+          expect_equal($sformatf("master TX_FULL records at spacing %0d", spacing), count_records(
+                       Master, ERR_LINK_TX_FULL), room ? 0 : 1);
+          if (room) begin
+            accepted++;
+          end else begin
+            expect_record(Master, ERR_LINK_TX_FULL, LinkLaneTx, decision, 16'h0400);
+            refused_count++;
+          end
+        end
+      end
+      expect_equal("third triggers taken in the sweep", accepted > 0, 1);
+      expect_equal("third triggers refused in the sweep", refused_count > 0, 1);
+    end
+
+    // -------------------------------------------------------------------------
+    // Gap found by a BEACON
+    // -------------------------------------------------------------------------
+
+    // A lost TRIGGER with no TRIGGER after it is found by the next BEACON.
+    $display("gap found by a BEACON");
+    write_reg(1, RegLinkEchoInterval, 256);
+    wait_locked(1, 5000);
+    wait_locked(2, 5000);
+    clear_monitors();
+    hop_corrupt[1] = 1'b1;
+    write_reg(Master, RegLinkTrigger, 32'b0001);
+    idle_cycles(600);
+    expect_record(2, ERR_LINK_CRC, LinkLaneUpRx, -1, 0);
+    expect_equal("chip 2 gap records from a BEACON", count_records(2, ERR_LINK_GAP), 1);
+    expect_equal("chip 2 marks after a BEACON gap", marks[2] >= 1, 1);
+    expect_equal("chip 2 state after a BEACON gap", state[2], LINK_LOCKED);
+
+    // -------------------------------------------------------------------------
+    // Echo result change in LOCKED
+    // -------------------------------------------------------------------------
+
+    // A larger DOWN receive latency on chip 1 lengthens the UP line of the
+    // second hop and changes RTT and r_down by 2, so D stays where it was.
+    // Chip 1 still carries the asymmetry of the first hop, so chip 2 is
+    // compared with chip 1.
+    $display("echo result change");
+    read_reg(2, RegLinkDelay, value);
+    begin
+      logic [31:0] delay_before;
+      delay_before = value;
+      clear_monitors();
+      down_latency[1] = down_latency[1] + 2;
+      idle_cycles(600);
+      expect_equal("chip 2 RTT records", count_records(2, ERR_LINK_RTT) >= 1, 1);
+      wait_locked(2, 5000);
+      read_reg(2, RegLinkDelay, value);
+      expect_equal("chip 2 delay after an RTT change", value[15:0], delay_before[15:0]);
+      expect_equal("chip 2 RTT after an RTT change", value[31:16], delay_before[31:16] + 2);
+      @(negedge clk);
+      expect_equal("chip 2 time against chip 1 after an RTT change", now[2], now[1]);
+    end
+
+    // -------------------------------------------------------------------------
+    // Restart without UP valid and the largest ECHO_COUNT
+    // -------------------------------------------------------------------------
+
+    // The count of equal results stops at 15 and stays there in LOCKED.
+    $display("restart without UP valid");
+    clear_monitors();
+    @(negedge clk);
+    up_valid_in[2] = 1'b0;
+    idle_cycles(20);
+    write_reg(2, RegLinkEchoCount, 15);
+    write_reg(2, RegLinkCmd, 1);
+    idle_cycles(4);
+    expect_equal("chip 2 state after a restart without UP valid", state[2], LINK_DOWN);
+    @(negedge clk);
+    up_valid_in[2] = 1'b1;
+    wait_locked(2, 8000);
+    idle_cycles(600);
+    read_reg(2, RegLinkDelay, value);
+    expect_equal("chip 2 delay after 15 equal results", value[15:0],
+                 hop_fixed[1] + up_latency[2] + 1);
+    expect_equal("chip 2 state after 15 equal results", state[2], LINK_LOCKED);
+    expect_equal("chip 2 RTT records after 15 equal results", count_records(2, ERR_LINK_RTT), 0);
+
+    // -------------------------------------------------------------------------
+    // Unmapped offset
+    // -------------------------------------------------------------------------
+
+    // The link does not answer an offset past DROPS, so the host can report it.
+    @(negedge clk);
+    reg_valid[1] = 1'b1;
+    reg_write[1] = 1'b0;
+    reg_addr[1]  = RegLinkBase | RegAddrWidth'(RegLinkDrops + 8'h04);
+    @(negedge clk);
+    reg_valid[1] = 1'b0;
+    expect_equal("ack of an unmapped link offset", reg_ack[1], 0);
 
     // -------------------------------------------------------------------------
     // End
