@@ -395,8 +395,11 @@ testbench passes on the RTL under Verilator.
   been through `make coverage`, so the coverage figures above are from
   before.
 * Two chip link tests fail against the RTL, and their causes are not
-  analysed yet. `top_link_align` runs into the watchdog, which points to a
-  time-base load that the test waits for and the RTL does not make.
+  analysed yet. `top_link_align` runs into the watchdog in its
+  fourth step, a START timed for the first cycle after a load. Its first
+  three steps pass, the time base reads the model's value after that load,
+  and the same START window passes in `chain_start_align`, so the test's wait
+  for that cycle is the likely cause, but this is not confirmed.
   `top_random_link` seed 2 sees a TRIGGER on DOWN from a follower in DOWN
   that the model does not send, and seed 5 a LOG_STATUS one record below the
   model's. Until they are resolved, a follower that loses its UP link in the
