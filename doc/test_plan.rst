@@ -292,9 +292,10 @@ tests and what each one checks are listed below.
        full event queue, and a pin ringing for 300 cycles with BEACONs and
        echo replies leaving within two frame slots.
    * - ``top_link_align``
-     - START accepted in *L* - 3, *L* - 2, *L* - 1 and *L* of a time-base
-       load (``START_ALIGN`` in the two middle cases, the load refused in the
-       first), and a BEACON that arrives while a channel runs.
+     - START accepted in *L* - 3, *L* - 2, *L* - 1, *L* and *L* + 4 of a
+       time-base load (``START_ALIGN`` in *L* - 2 and *L* - 1, the load refused
+       in *L* - 3), and a BEACON that arrives while a channel runs. The script
+       cannot place a write in *L* + 1, which ``chain_start_align`` covers.
    * - ``top_link_stop``
      - ``LINK_STOP`` with the busy channel stopped in *X* + L_LINK_STOP and a
        waiting SYNC halted, a restart from LOCKED that stops nothing, a stop
@@ -311,9 +312,9 @@ tests and what each one checks are listed below.
      - Eight seeds of random link traffic, SYNCs on link-sourced lines and
        host accesses, on a follower or a master.
 
-Against the RTL, ``top_link_states``, ``top_link_align`` and seeds 2 and 5
-of ``top_random_link`` fail (README known issues). The other link tests pass
-on seeds 1 and 2, and ``top_random_link`` on seeds 1, 3, 4, 6, 7 and 8. The
+Against the RTL, seeds 2 and 5 of ``top_random_link`` fail (README known
+issues). The other link tests pass on seeds 1 and 2, and ``top_random_link``
+on seeds 1, 3, 4, 6, 7 and 8. The
 model counters ``link_align_queue_busy``
 (a BEACON in ALIGNING while the event queue holds an entry) and
 ``link_request_replaced`` (an ECHO_REQ replaced before it left) are not

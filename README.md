@@ -394,16 +394,16 @@ testbench passes on the RTL under Verilator.
   `top_cap_stream` alone. The counter and the tests added with it have not
   been through `make coverage`, so the coverage figures above are from
   before.
-* Two chip link tests fail against the RTL, and their causes are not
-  analysed yet. `top_link_align` runs into the watchdog in its
-  fourth step, a START timed for the first cycle after a load. Its first
-  three steps pass, the time base reads the model's value after that load,
-  and the same START window passes in `chain_start_align`, so the test's wait
-  for that cycle is the likely cause, but this is not confirmed.
-  `top_random_link` seed 2 sees a TRIGGER on DOWN from a follower in DOWN
-  that the model does not send, and seed 5 a LOG_STATUS one record below the
-  model's. Until they are resolved, a follower that loses its UP link in the
-  cycles around a TRIGGER frame may forward that frame.
+* `top_random_link` fails on two of its eight seeds against the RTL, and the
+  causes are not analysed. Seed 2 sees a TRIGGER on DOWN from a follower in
+  DOWN that the model does not send, and seed 5 a LOG_STATUS one record below
+  the model's. Until this is resolved, a follower that loses its UP link in
+  the cycles around a TRIGGER frame may forward that frame.
+* The test script times a register write by the time base in which it is
+  issued, so a write accepted in the first cycles after a time-base load
+  cannot be placed on one chip. `top_link_align` checks a START four cycles
+  after the load, and the first cycle after it is checked by
+  `chain_start_align` only.
 * A multi-line AXI4 write to the envelope memory or the descriptor table that
   meets the lock of a START is judged line by line: the lines that reached the
   copies before the lock keep their new contents while the response is
