@@ -475,11 +475,30 @@ are listed below.
      - A target's refusal counts for writes only, so a read is answered OKAY
        or DECERR. The host checker asserts that targets refuse writes only.
      - the ``kq_host_regs`` proof, ``host_regs``, ``top_regs``, ``top_locks``
+   * - RTL-21
+     - A readout reset that ended a window before it opened gave that window
+       a first mark without a sample, a few cycles after the last sample of
+       the window before. The integrators cleared their sums on it and the
+       stage 1 and tail settings moved on, while the result of the window
+       before was still in the result pipeline. That result then carried zero
+       sums into the statistics and its capture record, and with the reset one
+       to three cycles after its last sample, the other RDO's bit and tag.
+     - high
+     - The integrators clear and the settings move on only with a first
+       sample. The result of a window ended before it opened takes zero sums
+       and its own bit and tag from a register of its own.
+     - ``top_cap_window_edges`` (a reset in every cycle before such a window
+       opens, right after the window before), ``readout_end``,
+       ``readout_exact``, ``top_random_ro`` seed 142 of a run of seeds 100 to
+       163
+
+6 Findings on the chip link
+===========================
 
 The link plan was worked through on a chain of a master and two followers.
 The findings and the rules that fix them are listed below. The chain tests
 run three ``kq_top`` instances joined through a wire model, as the Kembs-QCU
-Test Plan describes in section 2.2.
+Test Plan describes in section 2.3.
 
 .. list-table::
    :header-rows: 1
@@ -547,23 +566,3 @@ Test Plan describes in section 2.2.
        (``LINK_TX_FULL``).
      - ``chain_edge_storm`` (lock held on every follower, drops counted and
        logged, sequence numbers equal on every chip)
-=======
-   * - RTL-21
-     - A readout reset that ended a window before it opened gave that window
-       a first mark without a sample, a few cycles after the last sample of
-       the window before. The integrators cleared their sums on it and the
-       stage 1 and tail settings moved on, while the result of the window
-       before was still in the result pipeline. That result then carried zero
-       sums into the statistics and its capture record, and with the reset one
-       to three cycles after its last sample, the other RDO's bit and tag.
-     - high
-     - The integrators clear and the settings move on only with a first
-       sample. The result of a window ended before it opened takes zero sums
-       and its own bit and tag from a register of its own.
-     - ``top_cap_window_edges`` (a reset in every cycle before such a window
-       opens, right after the window before), ``readout_end``,
-       ``readout_exact``, ``top_random_ro`` seed 142 of a run of seeds 100 to
-       163
-
-6 Findings on the chip link
-====================
