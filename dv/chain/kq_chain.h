@@ -25,50 +25,7 @@ namespace kq {
 constexpr int NumChips = 3;
 constexpr int NumHops = NumChips - 1;
 
-// ===========================================================================
-// Link constants of the specification, section 12.10
-// ===========================================================================
-
-constexpr int LLinkCheck = 8;
-constexpr int LLinkTx = 5;
-constexpr int LLinkFwd = 12;
-constexpr int LLinkEcho = 10;
-constexpr int LLinkDeliver = 12;
-constexpr int LLinkLoad = 10;
-constexpr int LLinkValid = 2;
-constexpr int LLinkPush = 2;
-constexpr int LLinkEdge = 2;
-constexpr int LLinkStop = 3;
-constexpr int LLinkBreak = 3;
-constexpr int LLinkWait = 4 * LinkFrameWords - 1;
-constexpr int LLinkMin = 16;
-
-enum LinkState : unsigned {
-  LinkDown      = 0,
-  LinkMeasuring = 1,
-  LinkAligning  = 2,
-  LinkLocked    = 3,
-};
-
-enum LinkCode : unsigned {
-  ErrSyncBroken     = 0x0b,
-  ErrStartAlign     = 0x23,
-  ErrLinkCrc        = 0x38,
-  ErrLinkFrame      = 0x39,
-  ErrLinkEcho       = 0x3a,
-  ErrLinkRxLost     = 0x3b,
-  ErrLinkBeacon     = 0x3c,
-  ErrLinkTimeout    = 0x3d,
-  ErrLinkRtt        = 0x3e,
-  ErrLinkLate       = 0x3f,
-  ErrLinkUnlocked   = 0x40,
-  ErrLinkEventFull  = 0x41,
-  ErrLinkTxFull     = 0x42,
-  ErrLinkGap        = 0x43,
-  ErrLinkStop       = 0x44,
-};
-
-constexpr unsigned SrcLink = 16;
+// The link constants, codes and states come from kq_isa.h.
 
 // ===========================================================================
 // Host accesses

@@ -9,18 +9,10 @@
 #include <random>
 #include <vector>
 
+#include "kq_isa.h"
+
 namespace kq {
 
-// Frame types as sent in bits 3:0 of a start word
-enum LinkFrameType : unsigned {
-  FrameBeacon  = 1,
-  FrameEchoReq = 2,
-  FrameEchoRsp = 3,
-  FrameTrigger = 4,
-};
-
-constexpr unsigned LinkStartMark = 0xd5c;
-constexpr int LinkFrameWords = 6;
 
 // The delay of a word is the fixed part plus the receive latency the
 // receiver is told, so every change of the latency moves the words with it.
