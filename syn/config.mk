@@ -123,13 +123,17 @@ export GDS_ALLOW_EMPTY  = fake.*
 # Floorplan, placement and routing
 # =============================================================================
 
-# kq_env_host fans the envelope bus out to eight copies and has more ports
-# than a die at 40 % utilization has pin positions, so its die is sized for
-# its pins. kq_prog_fetch needs room for the hold buffers on the paths from its
-# inputs into its two program macros.
+# kq_env_host fans the envelope bus out to eight copies, and kq_decode takes
+# and gives whole instruction words. Both have more ports than a die at 40 %
+# utilization has pin positions, so their dies are sized for their pins.
+# kq_prog_fetch needs room for the hold buffers on the paths from its inputs
+# into its two program macros.
 ifeq ($(KQ_TOP),kq_env_host)
   export DIE_AREA  = 0 0 130 130
   export CORE_AREA = 5 5 125 125
+else ifeq ($(KQ_TOP),kq_decode)
+  export DIE_AREA  = 0 0 80 80
+  export CORE_AREA = 5 5 75 75
 else ifeq ($(KQ_TOP),kq_prog_fetch)
   export CORE_UTILIZATION ?= 25
 else
