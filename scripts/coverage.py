@@ -17,8 +17,11 @@ COPIED = ("rtl", "dv", "doc", "scripts", "sw", "Makefile")
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 
-# Tests that simulate no RTL add nothing and are left out of the coverage run.
+# Tests that simulate no RTL add nothing and are left out of the coverage run,
+# and so are the chain tests, whose three-chip build carries no coverage
+# instrumentation.
 NO_RTL = {"top_model_selftest", "sw_header"}
+NO_COVERAGE_PREFIX = "chain_"
 
 
 # =============================================================================
@@ -163,7 +166,8 @@ def main():
         listing = (ROOT / "dv/tests/tests.list").read_text().splitlines()
         names = [line.split("\t")[0] for line in listing
                  if line.strip() and not line.startswith("#")]
-        names = [name for name in names if name not in NO_RTL]
+        names = [name for name in names
+                 if name not in NO_RTL and not name.startswith(NO_COVERAGE_PREFIX)]
     environment = dict(os.environ, KQ_COVERAGE_DIR=str(data))
     run = subprocess.run(
         [sys.executable, "scripts/run_tests.py", "--logs", str(work / "logs"),

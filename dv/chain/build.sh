@@ -63,7 +63,7 @@ flags=(--cc --exe --build -O2 --assert --x-assign unique --x-initial unique
   -Wno-fatal -Wno-lint -Wno-style --top-module kq_chain_top
   -CFLAGS "-std=c++17 -I$root/dv/chain -I$root/dv/model -I$root/dv/harness"
   -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1"
-  --Mdir "$out/obj" -o "$out/kq_chain" -j "${KQ_CHAIN_JOBS:-2}")
+  --Mdir "$out/obj" -o "$out/kq_chain" -j "${KQ_CHAIN_JOBS:-4}")
 
 sources=$(
   {
