@@ -124,12 +124,17 @@ of `make ci`. They are listed below.
 | `make pnr` | lays out every unit of `KQ_PNR_UNITS` in `syn/config.mk` on its own, `PNR_UNIT=<module>` picks one |
 | `make gate` | runs the netlists of `make synth` in Icarus from unknown values, then a directed pulse through the top-level ports |
 
-`.ci/run` installs what is missing and calls `make ci`. Its last run on a
-clean clone, on an 8-core machine that was also running synthesis and layout,
-took 20 s, 48 s, 418 s, 535 s, 214 s and 352 s for the six targets, about
-27 minutes in all. It closed with 368 passed and 1 failed: mutant row
-`stats_03` was reported gone, because a later change had edited its line.
-The row now points at the edited line with the same fault.
+`.ci/run` installs what is missing and calls `make ci`. The chain tests
+build their own three-chip bench, which has no coverage instrumentation, so
+`make coverage` leaves them out. A run of `.ci/run` on a clean clone of an
+earlier commit of this round, on an 8-core machine that was also running
+layouts, took 43 s and 78 s for lint and elab and 1,271 s for the tests,
+which closed with 124 passed and 17 failed. The failures were the fifteen
+chain tests, whose bench did not build because two headers defined the same
+link constants, `top_link_states`, which passed while it was still listed as
+a known issue, and `condchain_scipy`, which ran into a time limit of 180 s.
+All three causes were fixed after that run, and the chain bench was checked
+to compile, but the run was not repeated.
 
 ## Measured results
 
