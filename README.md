@@ -273,10 +273,11 @@ the flat synthesis at the slow corner without wire load.
 | `kq_ro_nco` | 10,698 | failed: the router was killed by the kernel's out-of-memory handler at 80 % of detailed routing (2,280 open violations), when layouts, synthesis and tests shared the memory. +1002.4 ps before placement |
 | `kq_prog_fetch` | 4,782 | failed: detailed placement after clock-tree synthesis could not place the 4,498 hold buffers on the paths from its inputs into its two macros. `syn/config.mk` now gives it 25 % utilization, and that second attempt was still running when the work stopped |
 | `kq_env_host` | 2,519 | failed at pin placement: 4,906 ports need a die perimeter of 471 um, and 40 % utilization gives 103 um. `syn/config.mk` now sizes its die at 130 by 130 um, and that second attempt was still running when the work stopped |
-| `kq_env_mix`, `kq_link_syn`, `kq_decode` | 24,679, 10,641, 5,337 | first attempt still running when the work stopped |
+| `kq_decode` | 5,337 | failed at pin placement like `kq_env_host` (2,580 ports, 248 um of perimeter needed, 164 um given). `syn/config.mk` now sizes its die at 80 by 80 um, and that second attempt was still running when the work stopped |
+| `kq_env_mix`, `kq_link_syn`, `kq_meas` | 24,679, 10,641, 10,247 | first attempt still running when the work stopped |
 | `kq_iir_syn`, `kq_ddc`, `kq_discriminator`, `kq_charge_sense`, `kq_stats_syn`, `kq_env_interp` | 27,804, 17,466, 13,075, 25,075, 34,416, 18,609 | not started. Slack before placement +1487.0, +607.4, +810.1, +1163.1, +1245.9 and +833.6 ps |
 | `kq_nco`, `kq_env_mem`, `kq_ch_regs`, `kq_issue` | 26,765, 21,667, 6,880, 13,207 | not started. `kq_issue` has changed since 0efcbf1 (the SYNC_BROKEN halt, the link stop and the removed underrun halt), so it needs a channel netlist of the current RTL |
-| `kq_trigger`, `kq_timebase`, `kq_meas`, `kq_errlog`, `kq_capture`, `kq_host_regs`, `kq_reg_xbar`, `kq_mem_port` | from the netlists of 0bae760: 1,742, 4,190, 10,247, 18,351, 20,701, 643, 1,463, 16,517 | not started. All but `kq_meas` changed after 0efcbf1, so they need a top-level netlist of the current RTL |
+| `kq_trigger`, `kq_timebase`, `kq_errlog`, `kq_capture`, `kq_host_regs`, `kq_reg_xbar`, `kq_mem_port` | from the netlists of 0bae760: 1,742, 4,190, 18,351, 20,701, 643, 1,463, 16,517 | not started. All changed after 0efcbf1, so they need a top-level netlist of the current RTL |
 
 The layouts ran on a machine shared with synthesis, eight to eleven
 verification and design jobs and the test runs, which left room for three to
@@ -326,11 +327,11 @@ testbench passes on the RTL under Verilator.
 * `make pnr` has passed on five units: `kq_fir_leaf`, `kq_skew`,
   `kq_sincos`, `kq_integrator` (of the RTL before a three-line change) and
   `kq_barrier`. This was the second attempt at the layouts. `kq_ro_nco` was
-  killed by the out-of-memory handler in detailed routing, `kq_prog_fetch` and
-  `kq_env_host` failed (hold buffers that detailed placement could not place,
+  killed by the out-of-memory handler in detailed routing, `kq_prog_fetch`,
+  `kq_decode` and `kq_env_host` failed (hold buffers that detailed placement could not place,
   and more ports than pin positions) and were started again with the
   settings of `syn/config.mk` that fix them, and `kq_qmc`, `kq_env_mix`,
-  `kq_link_syn` and `kq_decode` were still running when the work stopped. The
+  `kq_link_syn` and `kq_meas` were still running when the work stopped. The
   other units were not started. The table under Layout gives each unit's state
   and its best figure. `kq_iir` and `kq_stats` are laid out only at reduced
   sizes. So the requirement that a release passes `make pnr` is not met.
