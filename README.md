@@ -269,7 +269,7 @@ the flat synthesis at the slow corner without wire load.
 
 | Unit | Cells | State |
 |---|---|---|
-| `kq_qmc` | 32,047 | second attempt still in detailed routing when the work stopped. The first was stopped at the same step for memory, with setup +65.0 ps and hold +36.5 ps after global routing |
+| `kq_qmc` | 32,047 | miss after two attempts. The second was killed by the out-of-memory handler at 60 % of detailed routing (8.9 GB, 2,649 open violations), and the first was stopped at the same step for memory. Best figure: setup +65.0 ps and hold +36.5 ps after global routing |
 | `kq_ro_nco` | 10,698 | failed: the router was killed by the kernel's out-of-memory handler at 80 % of detailed routing (2,280 open violations), when layouts, synthesis and tests shared the memory. +1002.4 ps before placement |
 | `kq_prog_fetch` | 4,782 | failed: detailed placement after clock-tree synthesis could not place the 4,498 hold buffers on the paths from its inputs into its two macros. `syn/config.mk` now gives it 25 % utilization, and that second attempt was still running when the work stopped |
 | `kq_env_host` | 2,519 | failed at pin placement: 4,906 ports need a die perimeter of 471 um, and 40 % utilization gives 103 um. `syn/config.mk` now sizes its die at 130 by 130 um, and that second attempt was still running when the work stopped |
@@ -330,8 +330,10 @@ testbench passes on the RTL under Verilator.
   killed by the out-of-memory handler in detailed routing, `kq_prog_fetch`,
   `kq_decode` and `kq_env_host` failed (hold buffers that detailed placement could not place,
   and more ports than pin positions) and were started again with the
-  settings of `syn/config.mk` that fix them, and `kq_qmc`, `kq_env_mix`,
-  `kq_link_syn` and `kq_meas` were still running when the work stopped. The
+  settings of `syn/config.mk` that fix them, `kq_qmc` was killed by the out-of-memory handler in
+  detailed routing for the second time (best figure +65.0 ps setup and +36.5
+  ps hold after global routing), and `kq_env_mix`, `kq_link_syn` and `kq_meas`
+  were still running when the work stopped. The
   other units were not started. The table under Layout gives each unit's state
   and its best figure. `kq_iir` and `kq_stats` are laid out only at reduced
   sizes. So the requirement that a release passes `make pnr` is not met.
