@@ -133,8 +133,11 @@ which closed with 124 passed and 17 failed. The failures were the fifteen
 chain tests, whose bench did not build because two headers defined the same
 link constants, `top_link_states`, which passed while it was still listed as
 a known issue, and `condchain_scipy`, which ran into a time limit of 180 s.
-All three causes were fixed after that run, and the chain bench was checked
-to compile, but the run was not repeated.
+All three causes were fixed after that run: the chain bench's own sources
+then compiled, `top_link_states` and `top_link_align` passed, and the
+coverage data of that run, without the chain tests, gave 97.95 % of 1,655
+line points and 97.11 % of 1,732 branch points with every cover point hit but
+the two that `top_link_align` hits. The whole run was not repeated.
 
 ## Measured results
 
