@@ -156,10 +156,10 @@ Each figure below names the make target and test that measured it.
 | Discriminator agreement, charge sensing, 10,000 shots | 100 % | 99.9 %, 1 LSB | `make test` (`readout_agreement`) |
 | IIR against SciPy `lfilter` on the same codes, time constants 64 and 2^20 samples | worst 0.503 LSB | 0.53125 LSB, the specification's tolerance | `make test` (`condchain_scipy`) |
 | DAC stream of a DC pulse against SciPy `lfilter` | worst 0.5006 LSB | 0.53125 LSB | `make test` (`top_dac_lfilter`) |
-| Line and branch coverage of the shipped RTL, with no exclusions | 97.1 % of 1,551 line points, 97.5 % of 1,510 branch points | 90 % each | `make coverage` |
+| Line and branch coverage of the shipped RTL with the chip link, with no exclusions | 97.95 % of 1,655 line points, 97.11 % of 1,732 branch points, from the data of the clean-clone run under Running, read before that run ended | 90 % each | `make coverage` |
 | Line and branch coverage of the chip link benches alone, over the shipped files they build | 97.4 % of 156 line points, 96.5 % of 226 branch points (`rtl/link` alone 148 of 152 and 204 of 212) | 90 % each | `scripts/coverage.py link_unit link_port` |
 | Cover points of the chip link (`kq_cover_link_port`, `kq_link_chk`) in the same run | 11 of 11 hit | every point | `scripts/coverage.py link_unit link_port` |
-| Cover points of the test plan (SVA cover statements and testbench counters) | 202 of 208 hit. The other 6 (a QUEUE_UNDERRUN halt or record and a register read with SLVERR) were since replaced by proofs and removed, and the coverage run has not been repeated | every point | `make coverage` |
+| Cover points of the test plan (SVA cover statements and testbench counters) | every point hit in the same data but `link_start_align` and `log_start_align`, whose test hung in that run and now passes and hits both | every point | `make coverage` |
 | Proofs | Before the chip link: 22 of 23 runs pass: 12 of 13 proofs (9 unbounded, the memory port bounded at 22, 18 and 18 cycles) and 10 cover runs that reach the proved states. `kq_barrier` reached the 900 s limit of `make formal` undecided on a machine at a load average near 35, and passed when run alone (166 s of processor time). The link proofs added since (`kq_link_tx`, `kq_link_tx_crc`, `kq_link_events` and their cover runs) pass when run alone, and the whole set has not been run since | all | `make formal` with `FORMAL_JOBS=2` |
 | Mutants killed | 46 of 46 active rows (34 in the last full run, the 12 rows added since, 6 of them in the chip link, and 3 rows whose files changed run alone), 2 rows waived, the `eqy` proof of `env_01` not closed, 8 rows left, 24 control and 24 datapath by operator among the 48 live rows. | every active row, at most 2 waived, half of the rows in control logic | `make mutants`, `mutants.py run` for single rows |
 | Time base of each follower against the master's, three chips, random hops, every cycle after lock, 3 seeds | largest difference 0 cycles | 0 cycles | `make test` (`chain_lock`) |
