@@ -24,8 +24,8 @@ module kq_fifo_chk #(
   logic push_accept;
   logic pop_accept;
 
-  assign push_accept = push && !full;
   assign pop_accept  = pop && !empty;
+  assign push_accept = push && (!full || pop_accept);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -37,8 +37,8 @@ module kq_fifo_chk #(
   // ===========================================================================
 
   a_push_when_full :
-  assert property (push |-> !full)
-  else $error("kq_fifo_chk: push while full");
+  assert property (push && full |-> pop)
+  else $error("kq_fifo_chk: push while full without a pop");
 
   a_pop_when_empty :
   assert property (pop |-> !empty)

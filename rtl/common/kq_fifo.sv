@@ -34,9 +34,10 @@ module kq_fifo #(
   // Accepted operations
   // ===========================================================================
 
-  // Illegal requests are dropped so that the pointers stay consistent.
-  assign push_accept = push && !full;
+  // A push while full is taken when a pop frees the head in the same cycle.
+  // Other illegal requests are dropped so that the pointers stay consistent.
   assign pop_accept  = pop && !empty;
+  assign push_accept = push && (!full || pop_accept);
 
   always_comb begin
     count_next = count;

@@ -45,8 +45,8 @@ module kq_fifo_formal (
   logic                  pop_accept;
   logic [CountWidth-1:0] entries;
 
-  assign push_accept = push && !full;
   assign pop_accept  = pop && !empty;
+  assign push_accept = push && (!full || pop_accept);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -14,6 +14,7 @@ module kq_fifo_tb;
   localparam int ResetPerMille = 1;
   localparam int MinFullCycles = 200;
   localparam int MinBothCycles = 1000;
+  localparam int MinFullBothCycles = 100;
 
   logic clk;
   logic rst_n;
@@ -68,6 +69,7 @@ module kq_fifo_tb;
     int                    pop_percent;
     int                    full_cycles;
     int                    both_cycles;
+    int                    full_both_cycles;
 
     kq_fifo #(
         .Width(DataWidth),
@@ -89,6 +91,7 @@ module kq_fifo_tb;
       checking     = 1'b0;
       full_cycles  = 0;
       both_cycles  = 0;
+      full_both_cycles = 0;
       push_percent = 50;
       pop_percent  = 50;
       push         = 1'b0;
@@ -114,8 +117,8 @@ module kq_fifo_tb;
           pop_percent  = $urandom_range(10, 90);
         end
 
-        push      = !full && ($urandom_range(99) < push_percent);
         pop       = !empty && ($urandom_range(99) < pop_percent);
+        push      = (!full || pop) && ($urandom_range(99) < push_percent);
         push_data = DataWidth'($urandom);
 
         if (!rst_n) begin
@@ -134,12 +137,16 @@ module kq_fifo_tb;
           if (push && pop) begin
             both_cycles++;
           end
+          if (push && pop && full) begin
+            full_both_cycles++;
+          end
         end
 
         if (cycle == Cycles && (full_cycles < MinFullCycles ||
-            (Depth > 1 && both_cycles < MinBothCycles))) begin
-          $display("FAIL lane %0d: full in %0d cycles, push with pop in %0d cycles", lane,
-                   full_cycles, both_cycles);
+            (Depth > 1 && both_cycles < MinBothCycles) ||
+            full_both_cycles < MinFullBothCycles)) begin
+          $display("FAIL lane %0d: full in %0d cycles, push with pop in %0d (%0d while full)",
+                   lane, full_cycles, both_cycles, full_both_cycles);
           errors++;
         end
       end
