@@ -6,9 +6,11 @@ Kembs-QCU Interface
 =======
 
 ``kq_top`` has flat ports only. Every output is driven from a flop, except
-``s_axil_arready``, which also drops in a cycle in which a write is waiting so
-that the write goes first. The clock, reset, converter and trigger ports are
-listed below.
+the ready and valid outputs of the three AXI ports, which pass an AND with a
+gate built from ``rst_n`` so that they are low from the first cycle of a reset
+(specification section 11), and ``s_axil_arready``, which also drops in a
+cycle in which a write is waiting so that the write goes first. The clock,
+reset, converter and trigger ports are listed below.
 
 ==================  =====  ====================  ===========================================
 Port                Dir    Width                 Description
@@ -27,18 +29,18 @@ The chip link has two ports, UP and DOWN, with the signals below
 (specification section 12). Each transmit word is driven from a flop in every
 cycle, and every input is registered before it is used.
 
-==========================  =====  =====  =================================================
+==========================  =====  =====  =====================================================================
 Port                        Dir    Width  Description
-==========================  =====  =====  =================================================
+==========================  =====  =====  =====================================================================
 ``link_up_tx_o``            out    16     UP transmit word
 ``link_up_rx_i``            in     16     UP receive word
 ``link_up_rx_valid_i``      in     1      UP receive word valid, low while the PHY has no lock
-``link_up_rx_latency_i``    in     8      UP receive latency in cycles, constant while valid
+``link_up_rx_latency_i``    in     8      UP receive latency in cycles, can change by one with a slip while valid
 ``link_down_tx_o``          out    16     DOWN transmit word
 ``link_down_rx_i``          in     16     DOWN receive word
 ``link_down_rx_valid_i``    in     1      DOWN receive word valid
-``link_down_rx_latency_i``  in     8      DOWN receive latency in cycles, constant while valid
-==========================  =====  =====  =================================================
+``link_down_rx_latency_i``  in     8      DOWN receive latency in cycles, can change by one with a slip while valid
+==========================  =====  =====  =====================================================================
 
 Lane 0 of a DAC or ADC port holds the earliest sample of the cycle.
 
@@ -203,7 +205,9 @@ All other descriptor bits read as zero.
 Registers are 32 bits wide on the AXI4-Lite port. Bits not listed read as zero
 and are ignored on write. The access types are RW (read and write), RO (read
 only, writes ignored), WO (write only, reads zero), W1C (write one to clear)
-and WC (any write clears).
+and WC (any write clears). A write accepted in cycle *C* clears a WC counter in
+cycle *C* + 1, and the chip link's CRC_ERRORS and DROPS in cycle *C* + 2.
+Section 4 gives the order of a clear and an increment in the same cycle.
 
 Every block base and register offset below is a named constant of
 ``kq_pkg``, and the units decode their windows with those names. The field
@@ -277,7 +281,8 @@ WIDTH write does.
 
 The log is read one record at a time. LOG_TIME_LO and LOG_TIME_HI show the
 oldest record, and a read of LOG_INFO returns its remaining fields and removes
-it.
+it. LOG_TIME_LO, LOG_TIME_HI and LOG_INFO read zero while the log holds no
+record.
 
 =======  ============  ======  ======  ==========================================================
 Offset   Name          Access  Reset   Description
@@ -292,22 +297,26 @@ Offset   Name          Access  Reset   Description
 0x1c     IRQ_ENABLE    RW      0       one enable per cause
 =======  ============  ======  ======  ==========================================================
 
-The interrupt causes are listed below. ``irq_o`` is the OR of the enabled
-causes.
+The interrupt causes are listed below. ``irq_o`` in cycle *t* is the OR of the
+causes of IRQ_STATUS in cycle *t* - 1 that IRQ_ENABLE enables in that cycle.
+An IRQ_ENABLE write accepted in cycle *C* counts from cycle *C* + 2, so it acts
+on ``irq_o`` from *C* + L_REG.
 
 =====  ==================  ======================================================
 Bit    Cause               Set when
 =====  ==================  ======================================================
 0      log                 the log holds a record (follows the log, not W1C)
-1      halted              a channel enters HALTED
-2      done                a channel enters DONE
+1      halted              the cycle after a channel enters HALTED
+2      done                the cycle after a channel enters DONE
 3      capture threshold   the ring holds at least THRESHOLD bytes (follows)
 4      capture overflow    a capture record was dropped
 5      capture error       capture stopped on a write error
 =====  ==================  ======================================================
 
-The cycles in which causes 3 to 5 are set and cleared are given in section
-9.4.5 of the specification.
+A channel that stops issuing in cycle *H* enters HALTED or DONE in
+*H* + L_DRAIN (specification section 4.1), so causes 1 and 2 are set in
+*H* + L_DRAIN + 1. The cycles in which causes 3 to 5 are set and cleared are
+given in section 9.4.5 of the specification.
 
 3.5 Envelope (0x0400)
 ---------------------
@@ -347,8 +356,9 @@ Offset   Name             Access  Reset   Description
 A write of a value outside the range given above completes with SLVERR,
 changes nothing and is logged (``REG_VALUE``). The STATUS sequence number is
 the number of the next TRIGGER the master sends, or the number a follower
-expects next. DROPS counts every ``LINK_LATE``, ``LINK_UNLOCKED``,
-``LINK_EVENT_FULL`` and ``LINK_TX_FULL`` event. A register access is never
+expects next. A follower's number is free until it enters LOCKED. DROPS
+counts every ``LINK_LATE``, ``LINK_UNLOCKED``, ``LINK_EVENT_FULL`` and
+``LINK_TX_FULL`` event. A register access is never
 refused by a link state, and a CTRL write that changes the role acts as the
 restart command (specification section 12.11).
 
@@ -394,7 +404,8 @@ Offset         Name        Access  Reset         Description
 =============  ==========  ======  ============  ====================================================
 
 CTRL is locked while the channel is busy, and its bank select also while a
-swap is armed. SKEW and SLEW are locked while the channel is busy. A write of
+swap is armed. CTRL bit 1 reads the active bank, also after an END has swapped
+the banks. SKEW and SLEW are locked while the channel is busy. A write of
 zero to TIMEOUT completes with SLVERR and is logged (``REG_VALUE``). A CMD write
 with several bits set acts on each of them. The STATUS fields are listed below.
 
@@ -406,7 +417,7 @@ Bits     Field         Description
 4        armed         a swap is armed
 5        ready         the armed swap has completed its drain
 15:8     halt_code     code of the last halt, 0 if none since START
-25:16    halt_addr     address of the halting instruction
+25:16    halt_addr     address of the halting instruction, 0 if none since START
 =======  ============  ============================================================
 
 3.8 Readout inputs (0x2000 + 0x100 i)
@@ -456,7 +467,7 @@ Offset   Name        Access  Reset   Description
 The feedback rules sit in the channel windows (section 3.7).
 
 3.10 Statistics (0x3100)
------------------------
+------------------------
 
 The statistics count every delivered result per bit and the joint outcomes of
 eight pair correlators. A write to SELECT takes a snapshot of the counters of
@@ -516,7 +527,8 @@ The capture registers are listed below (specification section 9.4).
 Offset   Name          Access  Reset   Description
 =======  ============  ======  ======  ======================================================
 0x00     CTRL          RW      0       0 raw input 0, 1 raw input 1, 2 integrated records
-0x04     CMD           WO      0       0 capture reset, 1 clear the error stop
+0x04     CMD           WO      0       0 capture reset, which also clears the error
+                                       stop, 1 clear the error stop
 0x08     STATUS        RO      1       0 idle, 1 stopped by an error, 2 overflow seen
 0x0c     BASE_LO       RW      0       ring base bits 31:0, aligned to the ring size
 0x10     BASE_HI       RW      0       7:0 ring base bits 39:32
@@ -559,6 +571,7 @@ START against an AXI4 envelope or descriptor write       a write, or the write h
 END in the cycle the arm completes                       the END takes the swap
 stop and a halt in one cycle                             the halt is recorded, the channel ends
                                                          HALTED
+stop and an END without a swap in one cycle              the channel ends STOPPED
 BAR completion and a member's timeout in one cycle       completion wins
 two RDOs for one input in one cycle                      the lower channel wins, the other is
                                                          rejected (``RDO_COLLISION``)

@@ -259,7 +259,9 @@ busy (code ``START_BUSY``), when the absolute time is too near (code
 ``START_TIME``) or when the readout clear mask names an input with a window
 scheduled or open (code ``START_RO_CLEAR``), and when it meets a time-base
 load of the chip link (code ``START_ALIGN``, section 12.5). A refused command is logged with
-the channel mask in the detail field. The busy and readout-clear conditions
+the channel mask in the detail field. When several refusals apply, the code is
+the first of ``START_ALIGN``, ``START_BUSY``, ``START_TIME`` and
+``START_RO_CLEAR`` that applies. The busy and readout-clear conditions
 are judged in cycle *C* + 1, and a window counts as scheduled from its RDO's
 start cycle *S*, so a START with a readout clear accepted in *C* >= *S* - 1 is
 refused. A window that starts later is covered by the check in the start cycle
@@ -272,7 +274,8 @@ level 0. The frames keep running unless the clear bit is set. With the clear
 bit set, the accumulator, frequency and phase offset of all four frames of
 every selected channel are zero in the start cycle, before the first
 instruction applies its parameters, so repeated runs are phase-repeatable and
-channels started together are coherent. The readout clear mask selects readout
+channels started together are coherent. The frames are cleared in that cycle
+even when a stop takes effect in it. The readout clear mask selects readout
 NCOs that are cleared in the same cycle.
 
 4.3 Timing of instructions
@@ -365,8 +368,10 @@ and L_START and L_SWAP cover its restart, so the next instruction is always in
 the instruction queue when it is due. A follower of the chip link can stop its
 busy channels when it loses lock (section 12.9), as the stop command does.
 
-The stop command stops a channel in cycle *C* + L_REG. A busy channel then
-drains and ends STOPPED. A channel that is not busy enters STOPPED at once.
+The stop command stops a channel in cycle *C* + L_REG. A channel that is
+PRIMED or RUNNING then drains and ends STOPPED, and a channel that is not busy
+enters STOPPED at once. A stop that takes effect while the channel is DRAINING,
+or in the cycle in which it enters its final state, has no effect.
 Stop holds no logic in reset, so the channel's registers and program banks
 accept host accesses in the next cycle.
 
@@ -410,7 +415,10 @@ register itself.
 
 The default register holds one default value per bit. It reaches the
 decisions from its own flop, so an instruction that starts in *S* takes a
-default bit from the default register of cycle *S* - 1.
+default bit from the default register of cycle *S* - 1. Unlike most registers
+(section 2), a DEFAULT write accepted in cycle *C* is in the default register
+from cycle *C* + 2, so it decides the instructions that start from cycle
+*C* + 3.
 
 5.2 Conditional decision
 ------------------------
@@ -1074,9 +1082,10 @@ prime pulses of the time base, and the copies judge every line operation
 against it in the cycle the operation reaches them. A prime counts as busy,
 so the lock is taken at the copies in the cycle the first channel becomes
 busy. For a START accepted in cycle *C* that is cycle *C* + L_REG + 1, the
-cycle in which the first decode of the run reads the descriptor table. The
-lock is released one cycle after the last channel leaves busy, and an access
-in that cycle completes with SLVERR.
+cycle in which the first decode of the run reads the descriptor table. A line
+operation that reaches the copies in cycle *H* + L_DRAIN, in which the last
+channel leaves busy (section 4.1), completes with SLVERR, and the lock is
+released from the next cycle.
 
 The write half of a read-modify-write is judged like any other write. When
 the lock is taken between its read and its write half, the write half is
@@ -1189,8 +1198,10 @@ this way holds the two samples of ADC cycle *C*, its first cycle. Turning the
 stream on again in the same window starts a new record as above.
 
 With integrated capture enabled, every result that a readout input writes
-produces one record in its write cycle. That includes the invalid result of a
-window that a cut or a readout reset ended, even before the window opened. The
+produces one record in its write cycle. A CTRL write accepted in cycle *C*
+sets or clears bit 2 for the results written from cycle *C* + 2. That
+includes the invalid result of a window that a cut or a readout reset ended,
+even before the window opened. The
 invalid write that the measurement unit makes itself, for a rejected RDO or an
 RDO cancelled before its start (the rows of section 5.4 with the bit written
 in *S*), produces no record, because no input ran that RDO.
@@ -1266,7 +1277,8 @@ STATUS read accepted in *C* returns the state of cycle *C* + 1.
 
 * No drain is in progress, and no capture reset was accepted in cycle *t* - 2.
 * No raw record is open. A raw record is open from two cycles after the ADC
-  cycle of its first sample until it completes.
+  cycle of its first sample up to and including the cycle in which it
+  completes.
 * Every record admitted before cycle *t* has been written and the B handshake
   of its burst took place before cycle *t*.
 
@@ -1278,10 +1290,14 @@ in which STATUS bit 0 is clear. A write to them is judged in cycle *C* + 1.
 
 A write response other than OKAY stops the engine, and ``CAPTURE_WRITE`` is
 logged with the cycle of that response's handshake as its time. STATUS bit 1
-stays set until a CMD write with bit 1 clears it, and records are admitted
-again from cycle *C* + 3 of that write once the drain has ended. The capture reset command and the error stop both drain the
-engine: no new address is issued, every burst whose address was accepted is
-completed with WSTRB zero for the beats not yet sent, and every outstanding
+is set from cycle *e* + 1 of the response, accepted in *e*, that stops the
+engine. It stays set until a CMD write with bit 1 clears it, and records are
+admitted again from cycle *C* + 3 of that write once the drain has ended. A
+capture reset also clears the error stop when its drain ends in cycle *D*,
+and records are admitted again from *D* + 2 as after any capture reset. The
+capture reset command and the error stop both drain the engine: no new
+address is issued, every burst whose address was accepted is completed with
+WSTRB zero for the beats not yet sent, and every outstanding
 response is accepted before the status reports the engine idle. The drain is
 in progress from cycle *C* + 3 of a capture reset accepted in cycle *C*, or
 from cycle *e* + 1 of an error response accepted in cycle *e*, to the cycle in
@@ -1501,7 +1517,8 @@ lines still work through its own event queue.
 
 Each port has a 16-bit transmit word that the block drives in every cycle, a
 16-bit receive word with a valid flag, and the PHY's receive latency in cycles
-(the part that can change with every relock of the PHY, constant while valid).
+(the part that can change with every relock of the PHY, and by one cycle with a
+slip of the elastic buffer while valid is high).
 Words received while valid is low are ignored, and a frame that valid cuts is
 discarded.
 
@@ -1511,9 +1528,9 @@ receiver's receive port. The serializers and the cable are taken as equal in
 both directions, so the delay of a direction is a fixed part *s* plus the
 receive latency *r* of its receiver.
 
-An elastic buffer can also slip by a cycle while valid stays high. The delay
-and the reported latency then change in the same cycle, and the follower
-finds the slip by its next BEACON or echo result, as it finds a relock.
+When an elastic buffer slips, the delay and the reported latency change in
+the same cycle, and the follower finds the slip by its next BEACON or echo
+result, as it finds a relock.
 
 12.2 Frames
 -----------
@@ -1603,8 +1620,9 @@ while the chip was not locked. When CTRL.stop is set and a follower leaves
 LOCKED by one of the logged events, it also stops its channels (section 12.9).
 
 A chip that becomes master drops an ECHO_REQ still waiting on UP, and a follower that
-leaves LOCKED drops a BEACON still waiting on DOWN. Every frame of the UP port
-is handled with the role and state of its event cycle.
+leaves LOCKED drops a BEACON still waiting on DOWN. A frame whose start word
+went out before the event cycle of the change is sent whole. Every frame of
+the UP port is handled with the role and state of its event cycle.
 
 12.4 Delay measurement
 ----------------------
@@ -1644,10 +1662,10 @@ hold or echo count, or with RTT below *r_up* + *r_down* is dropped and logged
 (``LINK_ECHO``).
 
 The requester takes a request as sent in the cycle in which it hands it to the
-port, L_LINK_PUSH cycles before its ready cycle. A reply that arrives after the
-next request was handed over is therefore dropped, even while that request
-still waits in the port. TRIM is added when the delay is taken, so a TRIM
-write counts from the next delay taken.
+port, L_LINK_PORT_TX cycles before its ready cycle. A reply that arrives
+after the next request was handed over is therefore dropped, even while that
+request still waits in the port. TRIM is added when the delay is taken, so a
+TRIM write counts from the next delay taken.
 
 In MEASURING the follower counts equal results in a row. An abandoned request
 sets the count to zero, and a result that differs from the previous one sets
@@ -1668,11 +1686,11 @@ the cycle before its start word is sent.
 12.5 Alignment and lock
 -----------------------
 
-A master sends a BEACON on DOWN, ready in every cycle *b* + L_LINK_PUSH +
-*k* BEACON_INTERVAL, where *b* is the cycle *C* + L_REG of the last write to
-BEACON_INTERVAL. A value of zero sends no BEACON. A LOCKED follower does the
-same, with *b* the later of that write and the cycle in which it entered
-LOCKED. The field of a BEACON is the sender's time base in the cycle in which
+A master and a LOCKED follower send a BEACON on DOWN, ready in every cycle
+*b* + L_LINK_PUSH + *k* BEACON_INTERVAL. For both, *b* is the later of the
+cycle *C* + L_REG of the last write to BEACON_INTERVAL and the last cycle in
+which the chip entered LOCKED as a follower. A value of zero sends no BEACON.
+The field of a BEACON is the sender's time base in the cycle in which
 its start word is on the transmit port. An unlocked follower sends no BEACON,
 so the chips further down lose lock in turn.
 
@@ -1791,8 +1809,9 @@ When the halt falls in the cycle of the SYNC's timeout, the code is
 source, so the host clears it when it returns a line to its pin. So a chip that lost a trigger never resumes on a
 later one, which would leave it one trigger period behind the other chips.
 
-An event queue entry that fires in the cycle of a decision still counts, and
-it is free from the next cycle.
+An event queue entry is free from the cycle in which it fires, on the master
+and on a follower, so a trigger judged in that cycle is accepted when the
+other entries leave room.
 
 12.7 Transmit order
 -------------------
@@ -1815,8 +1834,10 @@ delay the other frames by one frame slot and never starve them.
 
 A BEACON's payload is the sequence number of the last TRIGGER sent on the port
 plus one. On a follower, the value from its expected number is used until it
-sends its first TRIGGER after entering LOCKED. A TRIGGER whose start word is
-sent in the cycle after the expected number is taken counts as sent after it.
+sends its first TRIGGER after entering LOCKED. A follower made master likewise
+announces the number it expected until it sends its first TRIGGER. A
+TRIGGER whose start word is sent in the cycle after the expected number is
+taken counts as sent after it.
 So a BEACON never announces a number whose TRIGGER has not yet left the port.
 
 With BEACON_INTERVAL and ECHO_INTERVAL at least 256 cycles, at most one
@@ -1849,8 +1870,8 @@ cycles, the least L_LINK is 5 + 46 + 12 + 40 + 12 = 115 cycles.
 When CTRL.stop is set and a follower leaves LOCKED by a logged event in cycle
 *X*, it logs ``LINK_STOP`` in cycle *X*, and every channel that is busy in
 cycle *X* + L_LINK_STOP is stopped in that cycle as by its stop command
-(section 4.7). The channel drains and ends STOPPED, with exact zero at the DAC
-from the samples of that cycle.
+(section 4.7). A channel that is PRIMED or RUNNING drains and ends STOPPED,
+with exact zero at the DAC from the samples of that cycle.
 
 12.10 Constants and event cycles
 --------------------------------
@@ -1869,6 +1890,7 @@ L_LINK_DELIVER  12      least *T* - *t_a* of a TRIGGER that is delivered
 L_LINK_LOAD     10      *a* of the aligning BEACON to the load cycle *L*
 L_LINK_VALID    2       change of a receive valid to its event cycle
 L_LINK_PUSH     2       BEACON or ECHO_REQ interval point to its ready cycle
+L_LINK_PORT_TX  2       frame handed to a transmit port to its ready cycle
 L_LINK_EDGE     2       master link edge *E* to its accept or drop
 L_LINK_STOP     3       lock-loss event to the stop of the channels
 L_LINK_BREAK    3       broken mark to the first SYNC halt it causes
@@ -1890,8 +1912,11 @@ restart command or CTRL write in cycle *C*                   *C* + L_REG
 ===========================================================  ===================================
 
 A state change acts on the events of its event cycle, and the state field of
-STATUS shows it from the next cycle. A follower whose load is taken in cycle *L*
-handles the frames of event cycle *L* + 1 as LOCKED.
+STATUS shows it from the next cycle. The sequence number and the queued-event
+count of STATUS also show an event from the cycle after its event cycle, and
+an entry leaves the count in the cycle in which it fires. A follower whose
+load is taken in cycle *L* handles the frames of event cycle *L* + 1 as
+LOCKED.
 
 12.11 Restart and reset
 -----------------------
