@@ -899,8 +899,9 @@ Write accepted in *C*      MODE write                              RDO
 =========================  ======================================  ========================
 
 The readout reset command ends a scheduled or open window with an invalid result and holds
-the input in reset for 16 cycles, during which a weight access completes with
-SLVERR (``SOFT_RESET``) and an RDO for the input is rejected (``RDO_BUSY``).
+the input in reset for 16 cycles, during which every weight access, in
+host-update mode or not, completes with SLVERR (``SOFT_RESET``) and an RDO for
+the input is rejected (``RDO_BUSY``).
 
 8 Timing
 ========
