@@ -17,7 +17,6 @@ module kq_cap_burst
 
     // FIFO
     input  logic [ FifoPtrWidth-1:0] commit_ptr,
-    input  logic                     writing,
     output logic                     read_en,
     output logic [FifoAddrWidth-1:0] read_addr,
     output logic [ FifoPtrWidth-1:0] read_ptr,
@@ -87,10 +86,11 @@ module kq_cap_burst
 
   // The drain ends in the cycle its last handshake completes, so the next
   // cycle is free for register writes. A capture reset in that cycle keeps the
-  // drain open one more cycle, so its own clean-up is not lost.
+  // drain open one more cycle, so its own clean-up is not lost. A payload the
+  // staging queue writes into the FIFO does not hold the drain open, because
+  // the flush discards it.
   assign quiet = (!aw_valid_q || m_axi_awready) && (!w_valid_q || m_axi_wready) &&
-      (w_idx == aw_idx) && ((b_idx == aw_idx) || (b_retire && (b_idx + 1'b1 == aw_idx))) &&
-      !writing;
+      (w_idx == aw_idx) && ((b_idx == aw_idx) || (b_retire && (b_idx + 1'b1 == aw_idx)));
   assign finish = drain_q && quiet && !capture_reset;
   assign final_reset = finish && reset_q;
 

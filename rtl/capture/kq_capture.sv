@@ -231,7 +231,6 @@ module kq_capture
       .capture_reset(capture_reset),
       .clear_stop   (clear_stop),
       .commit_ptr   (commit_ptr),
-      .writing      (writing),
       .read_en      (read_en),
       .read_addr    (read_addr),
       .read_ptr     (read_ptr),

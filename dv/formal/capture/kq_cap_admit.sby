@@ -3,7 +3,8 @@
 # completed record is admitted or counted as dropped.
 # Unbounded proof by k-induction (smtbmc yices, induction depth 6), ring sizes
 # 4 KB to 64 KB, four record sources, host read pointer over committed records,
-# flushes of an error stop and of a capture reset.
+# flushes of an error stop and of a capture reset, also in the first cycle of a
+# drain.
 
 [options]
 mode prove

@@ -123,8 +123,9 @@ module kq_cap_admit_formal
       assume ((rptr_step << RecordShift) <= unread);
       assume (FifoPtrWidth'(read_step) <= FifoPtrWidth'(commit_ptr - read_ptr));
 
-      // the flush ends a drain, which holds the FIFO write port
-      assume (!flush || (draining && $past(draining)));
+      // the flush ends a drain, in its first cycle too, while the payload of
+      // the last header still goes into the FIFO
+      assume (!flush || draining);
       assume (!ring_clear || flush);
     end
   end

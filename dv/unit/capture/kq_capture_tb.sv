@@ -190,6 +190,7 @@ module kq_capture_tb;
   logic                             reg_ack_due;
   int                               reset_cycles = 0;
   longint                           response_cycles     [         $];
+  longint                           command_cycles      [         $];
 
   // ===========================================================================
   // Testbench methods
@@ -1361,6 +1362,66 @@ module kq_capture_tb;
       if (data != 0) fail($sformatf("RPTR %h after the records behind the reset", data));
     endtask
 
+    // The capture reset is on the register bus in cycle S, one cycle after its
+    // acceptance at the host port, so its drain starts in S + 2. A record
+    // completing in S has its payload written into the FIFO in S + 2, which is
+    // no handshake of the drain, and nothing else is outstanding, so the drain
+    // ends in S + 2. The record of S + 3 is dropped and the one of S + 4 is
+    // written at offset 0.
+    static task automatic test_drain_end_staged();
+      localparam int FirstRecords = 3;
+
+      longint start;
+
+      configure(random_base(MinSizeLog2), MinSizeLog2, 3'b011);
+      start_phase();
+      start = longint'(now) + 8;
+      for (int record = 0; record < FirstRecords; record++) begin
+        plan_window(record % NumInputs, start + 4 * record, 1, record);
+      end
+      finish_phase("before the staged reset", 1'b0, 0, StatusIdle, 0, 0);
+      expect_reg(CapWptr, 32'(FirstRecords * RecordBytes), "WPTR before the staged reset");
+
+      // One-cycle windows around the drain
+      start_phase();
+      for (int stream = 0; stream < NumStreams; stream++) begin
+        expected[stream].delete();
+        expected_info[stream].delete();
+      end
+      start = longint'(now) + 16;
+      plan_window(0, start, 1, 5);
+      plan_window(1, start + 3, 1, 6);
+      plan_window(0, start + 4, 1, 7);
+      void'(expected[0].pop_front());
+      void'(expected_info[0].pop_front());
+      void'(expected[1].pop_front());
+      void'(expected_info[1].pop_front());
+
+      // Command in cycle S
+      command_cycles.delete();
+      u_memory.epoch++;
+      @(negedge clk);
+      while (longint'(now) < start - 1) @(negedge clk);
+      @(posedge clk);
+      write_reg(CapCmd, 32'(1 << CmdResetBit));
+      if (command_cycles.size() != 1 || command_cycles[0] != start) begin
+        fail($sformatf(
+             "staged reset setup: command in cycle %0d, planned for %0d",
+             command_cycles.size() != 0 ? command_cycles[0] : -1,
+             start
+             ));
+        return;
+      end
+
+      skipped    = 1;
+      host_rptr  = 0;
+      checked_to = 0;
+      finish_phase("drain end with a staged payload", 1'b0, 1, StatusIdle | StatusOverflow, 1, 0);
+      if (checked_to != RecordBytes) begin
+        fail($sformatf("ring after the staged reset ends at WPTR %h", checked_to));
+      end
+    endtask
+
   endclass
 
   // ===========================================================================
@@ -1477,6 +1538,9 @@ module kq_capture_tb;
       if (capture_overflow) overflow_pulses++;
       if (capture_error) error_pulses++;
       if (bvalid && bready) response_cycles.push_back(longint'(now));
+      if (reg_bus.valid && reg_bus.write && reg_bus.addr[7:0] == CapCmd) begin
+        command_cycles.push_back(longint'(now));
+      end
       if (wvalid && wready) begin
         if (wstrb != '0 && wstrb != '1) begin
           bench::fail($sformatf("W beat with partial strobe %h", wstrb));
@@ -1578,6 +1642,7 @@ module kq_capture_tb;
         bench::test_drain(1'b0);
         bench::test_reset_with_backlog();
         bench::test_reset_clears_ring();
+        bench::test_drain_end_staged();
       end
       default: bench::fail($sformatf("unknown test %s", test_name));
     endcase
