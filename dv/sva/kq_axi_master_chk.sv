@@ -67,10 +67,12 @@ module kq_axi_master_chk
   assert property (disable iff (1'b0) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid)
   else $error("kq_axi_master_chk: AWVALID or WVALID during reset");
 
-  // BREADY comes from a flop, so it rises one cycle after the release. No
-  // response can be owed in that cycle.
+  a_reset_bready :
+  assert property (disable iff (1'b0) !rst_n |-> !m_axi_bready)
+  else $error("kq_axi_master_chk: BREADY high during reset");
+
   a_bready_high :
-  assert property (disable iff (1'b0) rst_n && $past(rst_n) |-> m_axi_bready)
+  assert property (disable iff (1'b0) rst_n |-> m_axi_bready)
   else $error("kq_axi_master_chk: BREADY low outside reset");
 
   // ===========================================================================

@@ -100,8 +100,8 @@ module kq_capture_chk
   else $error("kq_capture_chk: valid asserted in reset");
 
   a_reset_bready :
-  assert property (disable iff (1'b0) !rst_n |=> !m_axi_bready)
-  else $error("kq_capture_chk: BREADY high after a reset edge");
+  assert property (disable iff (1'b0) !rst_n |-> !m_axi_bready)
+  else $error("kq_capture_chk: BREADY high in reset");
 
   // ===========================================================================
   // Handshake stability
@@ -120,9 +120,8 @@ module kq_capture_chk
   ))
   else $error("kq_capture_chk: beat dropped or changed before WREADY");
 
-  // BREADY comes from a flop, so it rises one cycle after the reset ends.
   a_bready_high :
-  assert property (settled_q |-> m_axi_bready)
+  assert property (disable iff (1'b0) rst_n |-> m_axi_bready)
   else $error("kq_capture_chk: BREADY low outside reset");
 
   // ===========================================================================

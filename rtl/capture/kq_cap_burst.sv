@@ -61,7 +61,6 @@ module kq_cap_burst
 
   logic       aw_valid_q;
   logic       w_valid_q;
-  logic       b_ready_q;
   logic       drain_q;
   logic       stop_q;
   logic       reset_q;
@@ -131,11 +130,11 @@ module kq_cap_burst
   assign engine_idle   = !drain_q && !aw_valid_q && !w_valid_q && (plan_idx == b_idx);
 
   // The valids are masked while rst_n is low, because the flops keep their old
-  // value until the first reset edge. BREADY is left to its flop, since a
-  // response accepted in that cycle is harmless.
+  // value until the first reset edge. Every response is taken outside reset,
+  // so BREADY is rst_n itself and follows it in the same cycle.
   assign m_axi_awvalid = aw_valid_q && rst_n;
   assign m_axi_wvalid  = w_valid_q && rst_n;
-  assign m_axi_bready  = b_ready_q;
+  assign m_axi_bready  = rst_n;
 
   // ===========================================================================
   // Burst planner
@@ -291,11 +290,9 @@ module kq_cap_burst
   // while idle folds them into the new ring.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      b_ready_q <= 1'b0;
-      b_idx     <= '0;
-      wptr      <= '0;
+      b_idx <= '0;
+      wptr  <= '0;
     end else begin
-      b_ready_q <= 1'b1;
       if (finish) begin
         b_idx <= '0;
       end else if (b_retire) begin

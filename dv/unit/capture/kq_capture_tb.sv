@@ -189,6 +189,7 @@ module kq_capture_tb;
   bit                               reg_pending = 1'b0;
   logic                             reg_ack_due;
   int                               reset_cycles = 0;
+  int                               reset_offers = 0;
   longint                           response_cycles     [         $];
   longint                           command_cycles      [         $];
 
@@ -1016,6 +1017,48 @@ module kq_capture_tb;
       finish_phase("after write error", 1'b0, 0, StatusIdle, 0, 0);
     endtask
 
+    // rst_n falls in the cycle the slave offers a held response, for one to
+    // three cycles. The monitor checks BREADY against rst_n in every cycle.
+    static task automatic test_reset_with_response();
+      int cycles;
+      int offers;
+
+      for (int length = 1; length <= 3; length++) begin
+        configure(random_base(MinSizeLog2), MinSizeLog2, 3'(1 << CtrlResultBit));
+        u_memory.b_allowance = 0;
+        start_phase();
+        for (int shot = 0; shot < 6; shot++) begin
+          plan_shot(shot % NumInputs, longint'(now) + 8 + 3 * shot);
+        end
+        wait_plans();
+        cycles = 0;
+        while (u_memory.response_queue.size() < 2 && cycles < QuietLimit) begin
+          step(1);
+          cycles++;
+        end
+        if (u_memory.response_queue.size() < 2) fail("reset setup: no responses held");
+
+        // Both are set on a falling edge, so the slave raises BVALID at the
+        // same rising edge as rst_n falls.
+        offers = reset_offers;
+        empty_beats_allowed = 1'b1;
+        @(negedge clk);
+        u_memory.b_allowance = 1;
+        @(negedge clk);
+        reset_dut(length);
+        empty_beats_allowed = 1'b0;
+        if (reset_offers != offers + 1) begin
+          fail($sformatf("reset setup: no response in the first of %0d reset cycles", length));
+        end
+        test_registers_after_reset();
+      end
+
+      configure(random_base(MinSizeLog2), MinSizeLog2, 3'b111);
+      start_phase();
+      void'(plan_traffic(longint'(now) + 8, 400, 2'b11, 32, 40, 80, 60));
+      finish_phase("after rst_n with a response", 1'b0, 0, StatusIdle, 0, 0);
+    endtask
+
     static task automatic test_registers_after_reset();
       expect_reg(CapCtrl, 32'h0, "CTRL after rst_n");
       expect_reg(CapStatus, StatusIdle, "STATUS after rst_n");
@@ -1517,11 +1560,11 @@ module kq_capture_tb;
     reg_ack_due <= rst_n && reg_bus.valid;
   end
 
-  // A flop output may still hold its old value in the first cycle of reset.
   always @(posedge clk) begin
     reset_cycles <= rst_n ? 0 : reset_cycles + 1;
-    if (!rst_n && reset_cycles != 0 && bready) begin
-      bench::fail("BREADY high during reset");
+    if (!rst_n && reset_cycles == 0 && bvalid) reset_offers++;
+    if (bready !== rst_n) begin
+      bench::fail($sformatf("BREADY %b with rst_n %b", bready, rst_n));
     end
   end
 
@@ -1636,6 +1679,7 @@ module kq_capture_tb;
         bench::test_write_error($urandom_range(1) != 0 ? RespSlvErr : RespDecErr,
                                 1 + $urandom_range(1));
         bench::test_reset_in_traffic();
+        bench::test_reset_with_response();
       end
       "drain": begin
         bench::test_drain(1'b1);
