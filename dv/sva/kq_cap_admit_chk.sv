@@ -10,27 +10,47 @@ module kq_cap_admit_chk
     localparam int StagePtrWidth = 4,
     localparam int RoomWidth     = 4
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic [       NumSources-1:0] complete,
-    input logic                         accepting,
-    input logic [   DropCountWidth-1:0] drop_count,
-    input logic [      OffsetWidth-1:0] mask,
-    input logic [      OffsetWidth-1:0] rptr,
-    input logic [      OffsetWidth-1:0] alloc_q,
-    input logic [        RoomWidth-1:0] ring_room,
-    input logic [       CountWidth-1:0] admitted_q,
-    input logic [     FifoPtrWidth-1:0] alloc_ptr,
-    input logic [     FifoPtrWidth-1:0] read_ptr,
-    input logic [    StagePtrWidth-1:0] stage_used
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic [    NumSources-1:0] complete,
+    input logic                      accepting,
+    input logic [DropCountWidth-1:0] drop_count,
+    input logic [   OffsetWidth-1:0] mask,
+    input logic [   OffsetWidth-1:0] rptr,
+    input logic                      ring_clear,
+    input logic [   OffsetWidth-1:0] alloc_q,
+    input logic [     RoomWidth-1:0] ring_room,
+    input logic [    CountWidth-1:0] admitted,
+    input logic [    CountWidth-1:0] admitted_q,
+    input logic [  FifoPtrWidth-1:0] alloc_ptr,
+    input logic [  FifoPtrWidth-1:0] read_ptr,
+    input logic [ StagePtrWidth-1:0] stage_used
 );
 
   localparam int RecordShift = $clog2(RecordBytes);
   localparam int StageDepth = 1 << (StagePtrWidth - 1);
 
-  logic [OffsetWidth-1:0] held;
+  typedef logic [OffsetWidth:0] span_t;
 
-  assign held = (alloc_q - rptr) & mask;
+  logic  [OffsetWidth-1:0] rptr_q;
+  logic  [OffsetWidth-1:0] rptr_2q;
+  logic  [OffsetWidth-1:0] held;
+  span_t                   ring_limit;
+
+  // RPTR as the admission counts it, two cycles old and cleared at the drain
+  // end of a capture reset
+  always_ff @(posedge clk) begin
+    if (!rst_n || ring_clear) begin
+      rptr_q  <= '0;
+      rptr_2q <= '0;
+    end else begin
+      rptr_q  <= rptr;
+      rptr_2q <= rptr_q;
+    end
+  end
+
+  assign held       = (alloc_q - rptr_2q) & mask;
+  assign ring_limit = span_t'(mask) + 1'b1 - span_t'(RecordBytes);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -41,18 +61,19 @@ module kq_cap_admit_chk
   // Ring, FIFO and staging room
   // ===========================================================================
 
-  // These hold while the host reads whole committed records only, as the
-  // specification requires of the read pointer.
   a_ring_slot_free :
-  assert property (held <= mask + 1 - OffsetWidth'(RecordBytes))
-  else $error("kq_cap_admit_chk: ring allocation over unread data");
+  assert property (admitted != '0 |->
+                   span_t'(held) + (span_t'(admitted) << RecordShift) <= ring_limit)
+  else $error("kq_cap_admit_chk: record admitted over unread ring data");
 
   // The room is stale in the cycle after a drain ends, because the flush
   // moved the allocation, and records are refused in that cycle, so it is
-  // judged only while records are taken.
+  // judged only while records are taken. Records admitted against an older
+  // RPTR can stand closer than a slot to a new one, so an empty room is never
+  // judged.
   a_ring_room_honest :
-  assert property (accepting |-> held + (OffsetWidth'(ring_room) << RecordShift) <=
-                   mask + 1 - OffsetWidth'(RecordBytes))
+  assert property (accepting && ring_room != '0 |->
+                   span_t'(held) + (span_t'(ring_room) << RecordShift) <= ring_limit)
   else $error("kq_cap_admit_chk: ring room overstated");
 
   a_fifo_room :
@@ -81,8 +102,10 @@ bind kq_cap_admit kq_cap_admit_chk u_kq_cap_admit_chk (
     .drop_count(drop_count),
     .mask      (mask),
     .rptr      (rptr),
+    .ring_clear(ring_clear),
     .alloc_q   (alloc_q),
     .ring_room (ring_room),
+    .admitted  (admitted),
     .admitted_q(admitted_q),
     .alloc_ptr (alloc_ptr),
     .read_ptr  (read_ptr),

@@ -6,21 +6,23 @@ module kq_cap_admit_formal
   import kq_pkg::*;
   import kq_capture_pkg::*;
 (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic    [    NumSources-1:0]              complete,
-    input record_t                                   records     [NumSources],
-    input logic                                      accepting,
-    input logic                                      draining,
-    input logic    [     SizeWidth-1:0]              size,
-    input logic    [   OffsetWidth-1:0]              rptr_step,
-    input logic    [              1:0]               read_step,
-    input logic                                      flush,
-    input logic                                      ring_clear,
-    input logic    [   OffsetWidth-1:0]              wptr_step
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic    [ NumSources-1:0] complete,
+    input record_t                   records   [NumSources],
+    input logic                      accepting,
+    input logic                      draining,
+    input logic    [  SizeWidth-1:0] size,
+    input logic    [OffsetWidth-1:0] rptr_write,
+    input logic    [            1:0] read_step,
+    input logic                      flush,
+    input logic                      ring_clear,
+    input logic    [OffsetWidth-1:0] wptr_step
 );
 
   localparam int RecordShift = $clog2(RecordBytes);
+
+  typedef logic [OffsetWidth:0] span_t;
 
   logic [DropCountWidth-1:0] drop_count;
   logic                      queued;
@@ -62,21 +64,30 @@ module kq_cap_admit_formal
   // Host and engine around the admission
   // ===========================================================================
 
-  // Reference offsets: alloc advances by the admitted records, the committed
-  // write pointer follows it, and the host read pointer follows that. A drain
-  // flush returns the allocation to the committed pointer, and the flush of a
-  // capture reset clears all three.
-  logic [OffsetWidth-1:0] alloc;
-  logic [OffsetWidth-1:0] wptr;
-  logic [OffsetWidth-1:0] held;
-  logic [OffsetWidth-1:0] unread;
-  logic [OffsetWidth-1:0] uncommitted;
+  // Reference offsets: alloc advances by the admitted records and the
+  // committed write pointer follows it. A drain flush returns the allocation
+  // to the committed pointer, and the flush of a capture reset clears both.
+  // The host writes RPTR with any value in any cycle, and the capture reset
+  // clears it after its flush.
+  logic  [OffsetWidth-1:0] alloc;
+  logic  [OffsetWidth-1:0] alloc_next;
+  logic  [OffsetWidth-1:0] wptr;
+  logic  [OffsetWidth-1:0] held;
+  logic  [OffsetWidth-1:0] held_q;
+  logic  [OffsetWidth-1:0] uncommitted;
+  logic  [OffsetWidth-1:0] rptr_q;
+  logic  [OffsetWidth-1:0] rptr_2q;
+  logic  [OffsetWidth-1:0] counted;
+  span_t                   ring_limit;
 
   assign mask = ring_mask(size);
   assign held = (alloc - rptr) & mask;
-  assign unread = (wptr - rptr) & mask;
   assign uncommitted = (alloc - wptr) & mask;
   assign flush_offset = ring_clear ? '0 : wptr;
+  assign alloc_next = ((flush ? flush_offset : alloc) +
+                       (OffsetWidth'(u_admit.admitted) << RecordShift)) & mask;
+  assign counted = (alloc - rptr_2q) & mask;
+  assign ring_limit = span_t'(mask) + 1'b1 - span_t'(RecordBytes);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -85,11 +96,26 @@ module kq_cap_admit_formal
       rptr     <= '0;
       read_ptr <= '0;
     end else begin
-      alloc    <= ((flush ? flush_offset : alloc) +
-                   (OffsetWidth'(u_admit.admitted) << RecordShift)) & mask;
+      alloc    <= alloc_next;
       wptr     <= flush ? flush_offset : (wptr + (wptr_step << RecordShift)) & mask;
-      rptr     <= ring_clear ? '0 : (rptr + (rptr_step << RecordShift)) & mask;
+      rptr     <= ring_clear ? '0 : rptr_write;
       read_ptr <= flush ? '0 : read_ptr + FifoPtrWidth'(read_step);
+    end
+  end
+
+  // Offsets held after the allocation of the cycle before
+  always_ff @(posedge clk) begin
+    held_q <= ring_clear ? '0 : ((flush ? flush_offset : alloc) - rptr) & mask;
+  end
+
+  // RPTR as the admission counts it
+  always_ff @(posedge clk) begin
+    if (!rst_n || ring_clear) begin
+      rptr_q  <= '0;
+      rptr_2q <= '0;
+    end else begin
+      rptr_q  <= rptr;
+      rptr_2q <= rptr_q;
     end
   end
 
@@ -115,18 +141,19 @@ module kq_cap_admit_formal
       assume (size == $past(size));
       assume (size >= SizeWidth'(SizeMin) && size <= SizeWidth'(16));
 
-      // Records are committed behind the allocation, the host reads whole
-      // committed records, and the FIFO is read only up to the written beats.
+      // Records are committed behind the allocation, and the FIFO is read
+      // only up to the written beats.
       assume (wptr_step <= (OffsetWidth'(1) << (OffsetWidth - RecordShift - 1)));
-      assume (rptr_step <= (OffsetWidth'(1) << (OffsetWidth - RecordShift - 1)));
       assume ((wptr_step << RecordShift) <= uncommitted);
-      assume ((rptr_step << RecordShift) <= unread);
       assume (FifoPtrWidth'(read_step) <= FifoPtrWidth'(commit_ptr - read_ptr));
 
       // the flush ends a drain, in its first cycle too, while the payload of
       // the last header still goes into the FIFO
       assume (!flush || draining);
       assume (!ring_clear || flush);
+
+      // records are refused in the drain and in the cycle after its flush
+      assume (!accepting || (!flush && !$past(flush)));
     end
   end
 
@@ -139,8 +166,14 @@ module kq_cap_admit_formal
       // the engine's allocation is the reference offset
       assert (u_admit.alloc_q == alloc);
 
-      // no record is written over unread data: one record slot stays free
-      assert (held <= mask + 1 - OffsetWidth'(RecordBytes));
+      // A free slot stays after every record admitted, with RPTR as the
+      // admission counts it, and the room never claims more. Records admitted
+      // against an older RPTR can stand closer than a slot to a new one, so
+      // only a room above zero is judged.
+      assert (u_admit.admitted == '0 ||
+              span_t'(counted) + (span_t'(u_admit.admitted) << RecordShift) <= ring_limit);
+      assert (!accepting || u_admit.ring_room == '0 ||
+              span_t'(counted) + (span_t'(u_admit.ring_room) << RecordShift) <= ring_limit);
 
       // the FIFO and the staging queue never overflow
       assert (FifoPtrWidth'(alloc_ptr - read_ptr) <= FifoPtrWidth'(FifoDepth));
@@ -151,13 +184,7 @@ module kq_cap_admit_formal
               FifoPtrWidth'(2 * u_admit.stage_used));
       assert (u_admit.write_ptr - commit_ptr == (u_admit.second_q ? FifoPtrWidth'(2) : '0));
       assert (FifoPtrWidth'(commit_ptr - read_ptr) <= FifoPtrWidth'(FifoDepth));
-      assert (u_admit.held_q == ($past(ring_clear) ? '0 :
-                                 $past(flush) ? ($past(wptr) - $past(rptr)) & mask :
-                                 $past(held)));
-      assert (unread <= held);
-      assert (held + (OffsetWidth'(u_admit.ring_room) << RecordShift) <=
-              mask + 1 - OffsetWidth'(RecordBytes));
-      assert (uncommitted <= held);
+      assert (u_admit.held_q == held_q);
 
       // every completed record is admitted or counted as dropped
       assert (int'(drop_count) + int'(u_admit.admitted_q) == $countones($past(complete)));

@@ -1017,6 +1017,44 @@ module kq_capture_tb;
       finish_phase("after write error", 1'b0, 0, StatusIdle, 0, 0);
     endtask
 
+    // RPTR is written ahead of WPTR on an empty ring, as a host does that
+    // writes back an RPTR read before a capture reset. With RPTR k records
+    // ahead the ring is full after k - 1 records, and the rest are dropped.
+    static task automatic test_rptr_ahead();
+      localparam int Shots = 10;
+
+      longint start;
+      int     kept;
+
+      configure(random_base(MinSizeLog2), MinSizeLog2, 3'(1 << CtrlResultBit));
+      for (int ahead = 1; ahead <= 7; ahead++) begin
+        capture_reset();
+        clear_model();
+        write_reg(CapRptr, 32'(ahead * RecordBytes));
+        host_rptr = ahead * RecordBytes;
+        step(SettleCycles);
+
+        start_phase();
+        start = longint'(now) + 8;
+        for (int shot = 0; shot < Shots; shot++) begin
+          plan_shot(0, start + 3 * shot);
+        end
+        kept = ahead - 1;
+        for (int stream = 0; stream < NumStreams; stream++) begin
+          while (expected[stream].size() > kept) begin
+            void'(expected[stream].pop_back());
+            void'(expected_info[stream].pop_back());
+          end
+        end
+        skipped = Shots - kept;
+        finish_phase($sformatf("RPTR %0d records ahead", ahead), 1'b0, Shots - kept,
+                     StatusIdle | StatusOverflow, 1, 0);
+        if (checked_to != longint'(kept) * RecordBytes) begin
+          fail($sformatf("RPTR %0d records ahead: ring ends at WPTR %h", ahead, checked_to));
+        end
+      end
+    endtask
+
     // rst_n falls in the cycle the slave offers a held response, for one to
     // three cycles. The monitor checks BREADY against rst_n in every cycle.
     static task automatic test_reset_with_response();
@@ -1674,6 +1712,7 @@ module kq_capture_tb;
         bench::test_stream();
         bench::test_wrap();
         bench::test_full();
+        bench::test_rptr_ahead();
         bench::test_record_burst();
         bench::test_fifo_overflow();
         bench::test_write_error($urandom_range(1) != 0 ? RespSlvErr : RespDecErr,
