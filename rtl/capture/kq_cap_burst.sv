@@ -17,7 +17,6 @@ module kq_cap_burst
 
     // FIFO
     input  logic [ FifoPtrWidth-1:0] commit_ptr,
-    input  logic                     writing,
     output logic                     read_en,
     output logic [FifoAddrWidth-1:0] read_addr,
     output logic [ FifoPtrWidth-1:0] read_ptr,
@@ -62,7 +61,6 @@ module kq_cap_burst
 
   logic       aw_valid_q;
   logic       w_valid_q;
-  logic       b_ready_q;
   logic       drain_q;
   logic       stop_q;
   logic       reset_q;
@@ -87,10 +85,11 @@ module kq_cap_burst
 
   // The drain ends in the cycle its last handshake completes, so the next
   // cycle is free for register writes. A capture reset in that cycle keeps the
-  // drain open one more cycle, so its own clean-up is not lost.
+  // drain open one more cycle, so its own clean-up is not lost. A payload the
+  // staging queue writes into the FIFO does not hold the drain open, because
+  // the flush discards it.
   assign quiet = (!aw_valid_q || m_axi_awready) && (!w_valid_q || m_axi_wready) &&
-      (w_idx == aw_idx) && ((b_idx == aw_idx) || (b_retire && (b_idx + 1'b1 == aw_idx))) &&
-      !writing;
+      (w_idx == aw_idx) && ((b_idx == aw_idx) || (b_retire && (b_idx + 1'b1 == aw_idx)));
   assign finish = drain_q && quiet && !capture_reset;
   assign final_reset = finish && reset_q;
 
@@ -131,11 +130,11 @@ module kq_cap_burst
   assign engine_idle   = !drain_q && !aw_valid_q && !w_valid_q && (plan_idx == b_idx);
 
   // The valids are masked while rst_n is low, because the flops keep their old
-  // value until the first reset edge. BREADY is left to its flop, since a
-  // response accepted in that cycle is harmless.
+  // value until the first reset edge. Every response is taken outside reset,
+  // so BREADY is rst_n itself and follows it in the same cycle.
   assign m_axi_awvalid = aw_valid_q && rst_n;
   assign m_axi_wvalid  = w_valid_q && rst_n;
-  assign m_axi_bready  = b_ready_q;
+  assign m_axi_bready  = rst_n;
 
   // ===========================================================================
   // Burst planner
@@ -291,11 +290,9 @@ module kq_cap_burst
   // while idle folds them into the new ring.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      b_ready_q <= 1'b0;
-      b_idx     <= '0;
-      wptr      <= '0;
+      b_idx <= '0;
+      wptr  <= '0;
     end else begin
-      b_ready_q <= 1'b1;
       if (finish) begin
         b_idx <= '0;
       end else if (b_retire) begin
