@@ -48,8 +48,8 @@ module kq_errlog_chk
   // ===========================================================================
 
   a_push_full :
-  assert property (log_push |-> !log_full)
-  else $error("kq_errlog_chk: log pushed while full");
+  assert property (log_push && log_full |-> log_pop)
+  else $error("kq_errlog_chk: log pushed while full without a pop");
 
   a_pop_empty :
   assert property (log_pop |-> !log_empty)
@@ -68,7 +68,7 @@ module kq_errlog_chk
   else $error("kq_errlog_chk: empty slot granted");
 
   a_grant_when_pending :
-  assert property (occupied != '0 && !log_full |-> grant != '0)
+  assert property (occupied != '0 && (!log_full || log_pop) |-> grant != '0)
   else $error("kq_errlog_chk: pending slot not drained");
 
   a_event_accounted :

@@ -188,14 +188,14 @@ module kq_errlog
   // ===========================================================================
 
   logic                       log_full;
+  logic                       info_read;
+  logic                       log_room;
   logic       [LaneWidth-1:0] last_grant;
   logic       [LaneWidth-1:0] grant_index;
-  lane_mask_t                 request;
   lane_mask_t                 after_last;
-  lane_mask_t                 request_after;
+  lane_mask_t                 occupied_after;
   lane_mask_t                 pick_from;
-
-  assign request = log_full ? '0 : occupied;
+  lane_mask_t                 winner;
 
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
@@ -203,15 +203,21 @@ module kq_errlog
     end
   end
 
-  // Lowest request above the last grant, else the lowest request
-  assign request_after = request & after_last;
-  assign pick_from     = (request_after != '0) ? request_after : request;
-  assign grant         = pick_from & (~pick_from + 1'b1);
+  // Lowest occupied lane above the last grant, else the lowest occupied lane
+  assign occupied_after = occupied & after_last;
+  assign pick_from      = (occupied_after != '0) ? occupied_after : occupied;
+  assign winner         = pick_from & (~pick_from + 1'b1);
+
+  // A LOG_INFO read frees the head of a full log for this cycle's record. The
+  // room term gates the winner instead of the requests, so the register
+  // decode runs beside the lane search and only meets it at the final AND.
+  assign log_room       = !log_full || info_read;
+  assign grant          = log_room ? winner : '0;
 
   always_comb begin
     grant_index = '0;
     for (int lane = 0; lane < NumLanes; lane++) begin
-      if (grant[lane]) begin
+      if (winner[lane]) begin
         grant_index = LaneWidth'(lane);
       end
     end
@@ -240,7 +246,7 @@ module kq_errlog
   always_comb begin
     grant_source = '0;
     for (int lane = 0; lane < NumLanes; lane++) begin
-      if (grant[lane]) begin
+      if (winner[lane]) begin
         grant_source = lane_source(lane);
       end
     end
@@ -381,7 +387,8 @@ module kq_errlog
   assign read_request  = regs.valid && !regs.write;
   assign write_request = regs.valid && regs.write;
 
-  assign log_pop       = read_request && word == WordInfo && !log_empty;
+  assign info_read     = read_request && word == WordInfo;
+  assign log_pop       = info_read && !log_empty;
   assign drops_clear   = write_request && word == WordDrops;
   assign sticky_clear  = (write_request && word == WordSticky) ? regs.wdata[NumErrSources-1:0] : '0;
   assign irq_clear     = (write_request && word == WordIrqStatus) ? regs.wdata[IrqCauses-1:0] : '0;

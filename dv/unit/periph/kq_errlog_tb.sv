@@ -177,6 +177,8 @@ module kq_errlog_tb;
   int                          drop_cover;
   int                          full_cover;
   int                          both_cover;
+  int                          full_pop_cover;
+  int                          full_take_cover;
   int                          pop_cover;
   int                          contend_cover;
   int                          irq_cover;
@@ -312,6 +314,8 @@ module kq_errlog_tb;
     drop_cover      = 0;
     full_cover      = 0;
     both_cover      = 0;
+    full_pop_cover  = 0;
+    full_take_cover = 0;
     pop_cover       = 0;
     contend_cover   = 0;
     irq_cover       = 0;
@@ -437,23 +441,9 @@ module kq_errlog_tb;
         continue;
       end
 
-      // Arbiter
+      // Log state before this cycle's pop and push
       full  = log_queue.size() == LogDepth;
       empty = log_queue.size() == 0;
-      for (int lane = 0; lane < NumLanes; lane++) begin
-        pending[lane] = occupied[lane];
-      end
-      grant = -1;
-      if (!full) begin
-        for (int step = 1; step <= NumLanes; step++) begin
-          if (grant < 0 && pending[(last_grant+step)%NumLanes]) begin
-            grant = (last_grant + step) % NumLanes;
-          end
-        end
-      end
-      if ($countones(pending) > 1) begin
-        contend_cover++;
-      end
       if (full) begin
         full_cover++;
       end
@@ -504,6 +494,22 @@ module kq_errlog_tb;
         end
       end
 
+      // Arbiter, which fills a full log in the cycle of a pop
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        pending[lane] = occupied[lane];
+      end
+      grant = -1;
+      if (!full || pop) begin
+        for (int step = 1; step <= NumLanes; step++) begin
+          if (grant < 0 && pending[(last_grant+step)%NumLanes]) begin
+            grant = (last_grant + step) % NumLanes;
+          end
+        end
+      end
+      if ($countones(pending) > 1) begin
+        contend_cover++;
+      end
+
       // Log FIFO
       if (pop) begin
         void'(log_queue.pop_front());
@@ -520,6 +526,10 @@ module kq_errlog_tb;
         last_grant = grant;
         if (pop) begin
           both_cover++;
+        end
+        if (full) begin
+          full_pop_cover++;
+          full_take_cover += int'(event_valid[grant]);
         end
       end
 
@@ -574,13 +584,16 @@ module kq_errlog_tb;
     $display("drops %0d, full cycles %0d, pops %0d, pop with push %0d, contention %0d", drop_cover,
              full_cover, pop_cover, both_cover, contend_cover);
     $display("slot refilled while draining %0d, interrupt causes %0d", refill_cover, irq_cover);
+    $display("records moved into a full log beside a pop %0d, their lanes refilled %0d",
+             full_pop_cover, full_take_cover);
     $display("link records %0d, wraps from a link lane %0d", link_cover, wrap_cover);
     $display("bursts %0d, all recorded %0d, events counted as drops %0d", burst_total, burst_whole,
              burst_drops);
     if (drop_cover < MinCover || full_cover < MinCover || pop_cover < MinCover ||
         both_cover < MinCover || contend_cover < MinCover || irq_cover < MinCover ||
         refill_cover < MinCover || burst_total < MinCover || burst_whole < MinCover ||
-        link_cover < MinCover || wrap_cover < MinCover) begin
+        link_cover < MinCover || wrap_cover < MinCover || full_pop_cover < MinCover ||
+        full_take_cover < MinCover) begin
       $display("FAIL kq_errlog_tb: coverage below %0d", MinCover);
       errors++;
     end
