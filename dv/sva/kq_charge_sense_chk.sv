@@ -16,9 +16,10 @@ module kq_charge_sense_chk (
 
   default disable iff (!rst_n);
 
-  // pipeline flags
+  // Pipeline flags. A reset of one cycle clears stage 3 while $past still
+  // reads stage 2 of the reset cycle.
   a_stage_3_follows :
-  assert property (valid_3 == $past(valid_2) && first_3 == $past(first_2))
+  assert property ({valid_3, first_3} == ($past(rst_n) ? $past({valid_2, first_2}) : 2'b00))
   else $error("kq_charge_sense_chk: stage 3 flags do not follow stage 2");
 
 endmodule

@@ -48,8 +48,9 @@ module kq_env_host_chk
   // ENV_COUNT
   // ===========================================================================
 
+  // A request in a reset cycle is not answered.
   a_reg_ack :
-  assert property (reg_ack == $past(reg_hit))
+  assert property (reg_ack == ($past(rst_n) && $past(reg_hit)))
   else $error("kq_env_host_chk: ENV_COUNT ack not one cycle after its request");
 
   a_reg_locked :

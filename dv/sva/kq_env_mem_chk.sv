@@ -145,8 +145,9 @@ module kq_env_mem_chk
       desc[0].stretch == StretchWidth'(1))
   else $error("kq_env_mem_chk: ID 0 is not the flat envelope");
 
+  // The copy holds the ENV_COUNT reset value in the cycle after a reset.
   a_count_copy :
-  assert property (count == $past(shared_count))
+  assert property (count == ($past(rst_n) ? $past(shared_count) : '0))
   else $error("kq_env_mem_chk: count copy does not follow the shared count");
 
 endmodule

@@ -157,7 +157,7 @@ module kq_ro_demod_chk
   // Host-update mode entered after the arbitration in S-3 is allowed, and
   // the window then gives an invalid shot.
   a_start_allowed :
-  assert property (start |-> !$past(reset_exposed))
+  assert property (start && $past(rst_n) |-> !$past(reset_exposed))
   else $error("kq_ro_demod_chk: a window started in readout reset");
 
   a_busy_ahead :
@@ -172,8 +172,10 @@ module kq_ro_demod_chk
   assert property (busy_next == model_busy_next)
   else $error("kq_ro_demod_chk: busy_next %0b, windows give %0b", busy_next, model_busy_next);
 
+  // After a reset of one cycle, $past still reads the reset cycle, whose
+  // window and requests the reset has dropped.
   a_window_open :
-  assert property (window_open == ($past(busy_next) || start))
+  assert property (window_open == (($past(rst_n) && $past(busy_next)) || start))
   else $error("kq_ro_demod_chk: window_open does not follow busy_next");
 
   a_result_due :
@@ -194,7 +196,7 @@ module kq_ro_demod_chk
   // ===========================================================================
 
   a_reg_ack :
-  assert property (reg_ack == $past(reg_decoded))
+  assert property (reg_ack == ($past(rst_n) && $past(reg_decoded)))
   else $error("kq_ro_demod_chk: register ack not one cycle after its request");
 
   a_reg_locked :
@@ -251,7 +253,7 @@ module kq_ro_demod_chk
   else $error("kq_ro_demod_chk: reset without a command");
 
   a_error_event :
-  assert property (err_valid == $past(clear_in_window || force_end))
+  assert property (err_valid == ($past(rst_n) && $past(clear_in_window || force_end)))
   else $error("kq_ro_demod_chk: clear or cut window not logged in the next cycle");
 
   a_one_event :
