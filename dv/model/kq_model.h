@@ -652,6 +652,7 @@ class Model {
   unsigned log_pointer_ = 0;
   uint64_t log_moved_ = ~uint64_t{0};  // cycle of the arbiter's last move
   uint32_t log_drops_ = 0;
+  uint32_t log_drops_add_ = 0;  // drops of this cycle, shown from the next
   unsigned log_sticky_ = 0;
   size_t pending_pops_ = 0;
 

@@ -471,6 +471,12 @@ void Model::log_lane_event(unsigned lane, unsigned source, unsigned code, unsign
 // An event fills its lane in the next cycle, and the arbiter moves one
 // lane per cycle into the FIFO.
 void Model::log_advance() {
+  // A drop counts in the cycle its event finds the lane full, so a read
+  // sampled in that cycle still returns the value before it.
+  log_drops_ = static_cast<uint32_t>(
+      std::min<uint64_t>(uint64_t{log_drops_} + log_drops_add_, 0xffffffffu));
+  log_drops_add_ = 0;
+
   // arbiter
   if (log_count() < static_cast<size_t>(LogDepth)) {
     for (int step = 0; step < NumLogLanes; ++step) {
@@ -490,7 +496,7 @@ void Model::log_advance() {
   for (const LogRecord& record : log_events_) {
     log_sticky_ |= 1u << record.source;
     if (log_slot_full_[record.lane]) {
-      if (log_drops_ != 0xffffffffu) ++log_drops_;
+      ++log_drops_add_;
     } else {
       log_slot_[record.lane] = record;
       log_slot_full_[record.lane] = true;
