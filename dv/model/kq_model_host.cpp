@@ -477,13 +477,23 @@ void Model::log_advance() {
       std::min<uint64_t>(uint64_t{log_drops_} + log_drops_add_, 0xffffffffu));
   log_drops_add_ = 0;
 
+  // A LOG_INFO read sampled in this cycle pops the head, and the arbiter
+  // fills that entry in the same cycle.
+  bool popping = false;
+  for (const PendingRead& read : pending_reads_) {
+    popping |= read.sample_cycle == cycle_ && read.address == RegErrlogBase + RegLogInfo;
+  }
+  const size_t count = log_count();
+  const bool full = count >= static_cast<size_t>(LogDepth);
+
   // arbiter
-  if (log_count() < static_cast<size_t>(LogDepth)) {
+  if (!full || (popping && count > 0)) {
     for (int step = 0; step < NumLogLanes; ++step) {
       const unsigned lane = (log_pointer_ + step) % NumLogLanes;
       if (log_slot_full_[lane]) {
         log_fifo_.push_back(log_slot_[lane]);
         cover_code("log_", log_slot_[lane].code);
+        if (full) cover("log_move_on_pop");
         log_slot_full_[lane] = false;
         log_pointer_ = (lane + 1) % NumLogLanes;
         log_moved_ = cycle_;
