@@ -29,6 +29,8 @@ uint64_t cover_count(const std::string& name) {
   return found == counters().end() ? 0 : found->second;
 }
 
+std::map<std::string, uint64_t> cover_counts() { return counters(); }
+
 bool write_covers(const std::string& test) {
   const char* directory = std::getenv("KQ_COVERAGE_DIR");
   if (directory == nullptr || *directory == '\0') return true;

@@ -4,6 +4,7 @@
 
 #include "kq_script.h"
 
+#include "kq_cover.h"
 #include "kq_regmap.h"
 
 #include <algorithm>
@@ -108,7 +109,7 @@ std::string hex(uint64_t value) {
 class Runner {
  public:
   Runner(Bench* bench, const RegisterMap* registers)
-      : bench_(bench), loader_(bench), registers_(registers) {}
+      : bench_(bench), loader_(bench), registers_(registers), covers_before_(cover_counts()) {}
   bool run(const std::vector<Line>& lines);
 
  private:
@@ -170,6 +171,7 @@ class Runner {
   void do_logcount(const Line& line);
   void do_capslave(const Line& line);
   void do_capture(const Line& line);
+  void do_cover(const Line& line);
 
   // chip link
   int link_port(const Line& line);
@@ -186,6 +188,7 @@ class Runner {
   std::map<std::string, int64_t> symbols_;
   std::vector<Deadline> deadlines_;
   std::map<std::string, std::pair<LiteHandle, MemHandle>> named_;
+  std::map<std::string, uint64_t> covers_before_;  // counts of earlier seeds
   const Line* current_ = nullptr;
   bool broken_ = false;
 };
@@ -1071,6 +1074,24 @@ void Runner::do_capture(const Line& line) {
   }
 }
 
+// cover NAME [min=N], hits of a cover counter in this run
+void Runner::do_cover(const Line& line) {
+  allow(line, {"min"});
+  if (line.words.size() != 2) {
+    error("cover takes a counter name");
+    return;
+  }
+  const std::string& counter = line.words[1];
+  const auto before = covers_before_.find(counter);
+  const uint64_t hits =
+      cover_count(counter) - (before == covers_before_.end() ? 0 : before->second);
+  printf("cover %s: %llu\n", counter.c_str(), static_cast<unsigned long long>(hits));
+  if (hits < static_cast<uint64_t>(key(line, "min", 0))) {
+    error("cover " + counter + " hit " + std::to_string(hits) + " times, test expects at least " +
+          std::to_string(key(line, "min", 0)));
+  }
+}
+
 void Runner::do_state(const Line& line) {
   allow(line, {"ch", "is"});
   const int channel = static_cast<int>(key(line, "ch", 0));
@@ -1417,6 +1438,8 @@ void Runner::command(const Line& line, size_t* index, const std::vector<Line>& l
              verb == "linkmaster" || verb == "linkignore" || verb == "linkflush" ||
              verb == "linkaligned") {
     do_linkpeer(line, verb);
+  } else if (verb == "cover") {
+    do_cover(line);
   } else if (verb == "timing") {
     printf("coefficient timing: %s\n", bench_->model.chain_timing().c_str());
   } else if (verb == "print") {

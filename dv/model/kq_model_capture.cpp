@@ -163,8 +163,13 @@ void Model::capture_emit(unsigned stream, CaptureRecord record, uint64_t made) {
 void Model::capture_admit() {
   CaptureState& state = capture_;
   const uint64_t ring = uint64_t{1} << state.size_log2;
+  auto room = [&](uint32_t rptr) {
+    return (rptr - state.admit_offset - CapRecordBytes) & (ring - 1);
+  };
   while (!state.rptr_writes.empty() && state.rptr_writes.front().first < cycle_) {
-    state.rptr_admit = state.rptr_writes.front().second;
+    const uint32_t rptr = state.rptr_writes.front().second;
+    if (room(rptr) < room(state.rptr_admit)) cover("capture_rptr_room_shrinks");
+    state.rptr_admit = rptr;
     state.rptr_writes.pop_front();
   }
 
@@ -222,6 +227,11 @@ void Model::capture_admit() {
 void Model::capture_drain_done() {
   CaptureState& state = capture_;
   state.drain_end = cycle_;
+  if (state.draining && cycle_ == state.drain_from) {
+    for (const CaptureHeld& held : state.held) {
+      if (held.header + 1 == cycle_) cover("capture_drain_end_payload");
+    }
+  }
   state.totals.discarded += state.expected.size();
   state.expected.clear();
   state.held.clear();
@@ -475,6 +485,7 @@ bool Model::capture_write(uint32_t address, uint32_t data, RegResult* result) {
     case RegCapCmd:
       if (data & 1) {
         if (!state.bursts.empty()) cover("capture_reset_in_flight");
+        if (!state.draining) state.drain_from = cycle_;
         state.draining = true;
         state.order_known = false;
       }

@@ -128,6 +128,7 @@ struct CaptureState {
   uint64_t stop_cycle = 0;
   bool draining = false;      // capture reset drain, from C + 3
   bool error_draining = false;  // error drain, from e + 1
+  uint64_t drain_from = 0;      // first cycle of the capture reset drain
   uint64_t drain_end = ~uint64_t{0};
   bool order_known = true;  // bursts follow each other through the ring
   uint64_t next_offset = 0;
