@@ -362,13 +362,17 @@ int Model::capture_aw(uint64_t address, unsigned length) {
   }
   state.next_offset = (offset + bytes) % ring;
 
-  // Every record slot the burst touches must lie outside the unread part.
+  // Every record slot the burst touches must belong to an admitted record
+  // not yet written. The slot is judged against the admitted records, not
+  // against RPTR, because a host may write RPTR ahead of WPTR after the
+  // admission found the slot free.
+  const uint64_t owned = CapRecordBytes * state.expected.size();
   for (uint64_t slot = offset & ~uint64_t{CapRecordBytes - 1}; slot < offset + bytes;
        slot += CapRecordBytes) {
-    const uint64_t ahead = (slot - state.rptr) & (ring - 1);
-    if (ahead > ring - 2 * CapRecordBytes) {
+    if (((slot - state.wptr) & (ring - 1)) >= owned) {
       errors_.push_back("capture burst at " + hex(address) + " writes ring offset " + hex(slot) +
-                        " while RPTR is " + hex(state.rptr) + " and the ring is full");
+                        ", which holds no admitted record (WPTR " + hex(state.wptr) + ", RPTR " +
+                        hex(state.rptr) + ")");
       break;
     }
   }
