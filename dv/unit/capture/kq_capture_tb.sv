@@ -189,7 +189,9 @@ module kq_capture_tb;
   bit                               reg_pending = 1'b0;
   logic                             reg_ack_due;
   int                               reset_cycles = 0;
+  int                               reset_offers = 0;
   longint                           response_cycles     [         $];
+  longint                           command_cycles      [         $];
 
   // ===========================================================================
   // Testbench methods
@@ -1015,6 +1017,86 @@ module kq_capture_tb;
       finish_phase("after write error", 1'b0, 0, StatusIdle, 0, 0);
     endtask
 
+    // RPTR is written ahead of WPTR on an empty ring, as a host does that
+    // writes back an RPTR read before a capture reset. With RPTR k records
+    // ahead the ring is full after k - 1 records, and the rest are dropped.
+    static task automatic test_rptr_ahead();
+      localparam int Shots = 10;
+
+      longint start;
+      int     kept;
+
+      configure(random_base(MinSizeLog2), MinSizeLog2, 3'(1 << CtrlResultBit));
+      for (int ahead = 1; ahead <= 7; ahead++) begin
+        capture_reset();
+        clear_model();
+        write_reg(CapRptr, 32'(ahead * RecordBytes));
+        host_rptr = ahead * RecordBytes;
+        step(SettleCycles);
+
+        start_phase();
+        start = longint'(now) + 8;
+        for (int shot = 0; shot < Shots; shot++) begin
+          plan_shot(0, start + 3 * shot);
+        end
+        kept = ahead - 1;
+        for (int stream = 0; stream < NumStreams; stream++) begin
+          while (expected[stream].size() > kept) begin
+            void'(expected[stream].pop_back());
+            void'(expected_info[stream].pop_back());
+          end
+        end
+        skipped = Shots - kept;
+        finish_phase($sformatf("RPTR %0d records ahead", ahead), 1'b0, Shots - kept,
+                     StatusIdle | StatusOverflow, 1, 0);
+        if (checked_to != longint'(kept) * RecordBytes) begin
+          fail($sformatf("RPTR %0d records ahead: ring ends at WPTR %h", ahead, checked_to));
+        end
+      end
+    endtask
+
+    // rst_n falls in the cycle the slave offers a held response, for one to
+    // three cycles. The monitor checks BREADY against rst_n in every cycle.
+    static task automatic test_reset_with_response();
+      int cycles;
+      int offers;
+
+      for (int length = 1; length <= 3; length++) begin
+        configure(random_base(MinSizeLog2), MinSizeLog2, 3'(1 << CtrlResultBit));
+        u_memory.b_allowance = 0;
+        start_phase();
+        for (int shot = 0; shot < 6; shot++) begin
+          plan_shot(shot % NumInputs, longint'(now) + 8 + 3 * shot);
+        end
+        wait_plans();
+        cycles = 0;
+        while (u_memory.response_queue.size() < 2 && cycles < QuietLimit) begin
+          step(1);
+          cycles++;
+        end
+        if (u_memory.response_queue.size() < 2) fail("reset setup: no responses held");
+
+        // Both are set on a falling edge, so the slave raises BVALID at the
+        // same rising edge as rst_n falls.
+        offers = reset_offers;
+        empty_beats_allowed = 1'b1;
+        @(negedge clk);
+        u_memory.b_allowance = 1;
+        @(negedge clk);
+        reset_dut(length);
+        empty_beats_allowed = 1'b0;
+        if (reset_offers != offers + 1) begin
+          fail($sformatf("reset setup: no response in the first of %0d reset cycles", length));
+        end
+        test_registers_after_reset();
+      end
+
+      configure(random_base(MinSizeLog2), MinSizeLog2, 3'b111);
+      start_phase();
+      void'(plan_traffic(longint'(now) + 8, 400, 2'b11, 32, 40, 80, 60));
+      finish_phase("after rst_n with a response", 1'b0, 0, StatusIdle, 0, 0);
+    endtask
+
     static task automatic test_registers_after_reset();
       expect_reg(CapCtrl, 32'h0, "CTRL after rst_n");
       expect_reg(CapStatus, StatusIdle, "STATUS after rst_n");
@@ -1361,6 +1443,66 @@ module kq_capture_tb;
       if (data != 0) fail($sformatf("RPTR %h after the records behind the reset", data));
     endtask
 
+    // The capture reset is on the register bus in cycle S, one cycle after its
+    // acceptance at the host port, so its drain starts in S + 2. A record
+    // completing in S has its payload written into the FIFO in S + 2, which is
+    // no handshake of the drain, and nothing else is outstanding, so the drain
+    // ends in S + 2. The record of S + 3 is dropped and the one of S + 4 is
+    // written at offset 0.
+    static task automatic test_drain_end_staged();
+      localparam int FirstRecords = 3;
+
+      longint start;
+
+      configure(random_base(MinSizeLog2), MinSizeLog2, 3'b011);
+      start_phase();
+      start = longint'(now) + 8;
+      for (int record = 0; record < FirstRecords; record++) begin
+        plan_window(record % NumInputs, start + 4 * record, 1, record);
+      end
+      finish_phase("before the staged reset", 1'b0, 0, StatusIdle, 0, 0);
+      expect_reg(CapWptr, 32'(FirstRecords * RecordBytes), "WPTR before the staged reset");
+
+      // One-cycle windows around the drain
+      start_phase();
+      for (int stream = 0; stream < NumStreams; stream++) begin
+        expected[stream].delete();
+        expected_info[stream].delete();
+      end
+      start = longint'(now) + 16;
+      plan_window(0, start, 1, 5);
+      plan_window(1, start + 3, 1, 6);
+      plan_window(0, start + 4, 1, 7);
+      void'(expected[0].pop_front());
+      void'(expected_info[0].pop_front());
+      void'(expected[1].pop_front());
+      void'(expected_info[1].pop_front());
+
+      // Command in cycle S
+      command_cycles.delete();
+      u_memory.epoch++;
+      @(negedge clk);
+      while (longint'(now) < start - 1) @(negedge clk);
+      @(posedge clk);
+      write_reg(CapCmd, 32'(1 << CmdResetBit));
+      if (command_cycles.size() != 1 || command_cycles[0] != start) begin
+        fail($sformatf(
+             "staged reset setup: command in cycle %0d, planned for %0d",
+             command_cycles.size() != 0 ? command_cycles[0] : -1,
+             start
+             ));
+        return;
+      end
+
+      skipped    = 1;
+      host_rptr  = 0;
+      checked_to = 0;
+      finish_phase("drain end with a staged payload", 1'b0, 1, StatusIdle | StatusOverflow, 1, 0);
+      if (checked_to != RecordBytes) begin
+        fail($sformatf("ring after the staged reset ends at WPTR %h", checked_to));
+      end
+    endtask
+
   endclass
 
   // ===========================================================================
@@ -1456,11 +1598,11 @@ module kq_capture_tb;
     reg_ack_due <= rst_n && reg_bus.valid;
   end
 
-  // A flop output may still hold its old value in the first cycle of reset.
   always @(posedge clk) begin
     reset_cycles <= rst_n ? 0 : reset_cycles + 1;
-    if (!rst_n && reset_cycles != 0 && bready) begin
-      bench::fail("BREADY high during reset");
+    if (!rst_n && reset_cycles == 0 && bvalid) reset_offers++;
+    if (bready !== rst_n) begin
+      bench::fail($sformatf("BREADY %b with rst_n %b", bready, rst_n));
     end
   end
 
@@ -1477,6 +1619,9 @@ module kq_capture_tb;
       if (capture_overflow) overflow_pulses++;
       if (capture_error) error_pulses++;
       if (bvalid && bready) response_cycles.push_back(longint'(now));
+      if (reg_bus.valid && reg_bus.write && reg_bus.addr[7:0] == CapCmd) begin
+        command_cycles.push_back(longint'(now));
+      end
       if (wvalid && wready) begin
         if (wstrb != '0 && wstrb != '1) begin
           bench::fail($sformatf("W beat with partial strobe %h", wstrb));
@@ -1567,17 +1712,20 @@ module kq_capture_tb;
         bench::test_stream();
         bench::test_wrap();
         bench::test_full();
+        bench::test_rptr_ahead();
         bench::test_record_burst();
         bench::test_fifo_overflow();
         bench::test_write_error($urandom_range(1) != 0 ? RespSlvErr : RespDecErr,
                                 1 + $urandom_range(1));
         bench::test_reset_in_traffic();
+        bench::test_reset_with_response();
       end
       "drain": begin
         bench::test_drain(1'b1);
         bench::test_drain(1'b0);
         bench::test_reset_with_backlog();
         bench::test_reset_clears_ring();
+        bench::test_drain_end_staged();
       end
       default: bench::fail($sformatf("unknown test %s", test_name));
     endcase
