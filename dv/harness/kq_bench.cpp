@@ -310,8 +310,11 @@ void Bench::check_outputs(const Inputs& in, const Outputs& out) {
     }
     if (!high.empty()) fail("high in reset:" + high);
   }
-  // How soon BREADY rises after reset is not specified.
-  if (check_capture_ready && cycles_since_reset_ >= CaptureReadyDelay && !out.cap_bready) {
+  // How soon BREADY rises after reset is not specified. The count of cycles
+  // since reset is cleared only at the end of the first cycle with rst_n low,
+  // so that cycle is left out here.
+  if (check_capture_ready && in.rst_n && cycles_since_reset_ >= CaptureReadyDelay &&
+      !out.cap_bready) {
     fail("capture master BREADY is low");
   }
 }
