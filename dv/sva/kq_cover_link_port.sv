@@ -18,7 +18,11 @@ module kq_cover_link_port
     input logic                     last_trigger,
     input logic                     trig_empty,
     input logic                     slot_start,
-    input logic                     beacon_start
+    input logic                     beacon_start,
+    input logic                     beacon_drop,
+    input logic                     beacon_pending,
+    input logic                     echo_drop,
+    input logic                     request_pending
 );
 
   default clocking cb @(posedge clk);
@@ -55,6 +59,12 @@ module kq_cover_link_port
   c_reply_replaced :
   cover property (reply_push && reply_pending);
 
+  c_beacon_dropped :
+  cover property (beacon_drop && beacon_pending);
+
+  c_request_dropped :
+  cover property (echo_drop && request_pending);
+
 endmodule
 
 bind kq_link_port kq_cover_link_port u_kq_cover_link_port (
@@ -71,6 +81,10 @@ bind kq_link_port kq_cover_link_port u_kq_cover_link_port (
     .last_trigger(u_tx.last_trigger),
     .trig_empty(u_tx.trig_empty),
     .slot_start(!u_tx.busy && u_tx.slot_ready && !u_tx.trig_pop),
-    .beacon_start (!u_tx.busy && u_tx.beacon_pending && !u_tx.reply_pending &&
-                   !u_tx.request_pending && !u_tx.trig_pop)
+    .beacon_start (!u_tx.busy && u_tx.beacon_ready && !u_tx.reply_pending &&
+                   !u_tx.request_ready && !u_tx.trig_pop),
+    .beacon_drop(beacon_drop),
+    .beacon_pending(u_tx.beacon_pending),
+    .echo_drop(echo_drop),
+    .request_pending(u_tx.request_pending)
 );

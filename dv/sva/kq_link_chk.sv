@@ -22,6 +22,8 @@ module kq_link_chk
     input logic                             down_trig_push,
     input logic                             down_trig_full,
     input logic                             down_beacon_push,
+    input logic                             down_beacon_drop,
+    input logic                             up_echo_drop,
     input logic        [  NumLinkLanes-1:0] lane_valid,
     input err_code_e                        lane_code       [NumLinkLanes],
     input logic        [ErrDetailWidth-1:0] lane_detail     [NumLinkLanes]
@@ -86,6 +88,29 @@ module kq_link_chk
   assert property (down_beacon_push |-> state == LINK_LOCKED ||
                                         (state == LINK_ALIGNING && align_taken))
   else $error("kq_link_chk: BEACON while not LOCKED");
+
+  // A waiting BEACON is dropped in the cycle before a follower leaves LOCKED,
+  // and a waiting ECHO_REQ in the cycle before the chip becomes master. A
+  // drop is exact for a follower that is LOCKED in the next cycle.
+  a_beacon_drop_loss :
+  assert property (follower && state == LINK_LOCKED && $past(
+      down_beacon_drop
+  ) |=> state != LINK_LOCKED)
+  else $error("kq_link_chk: BEACON dropped without a lock loss");
+
+  a_beacon_drop_kept :
+  assert property (follower && state == LINK_LOCKED && !$past(
+      down_beacon_drop
+  ) |=> state == LINK_LOCKED)
+  else $error("kq_link_chk: lock loss without a BEACON drop");
+
+  a_echo_drop_master :
+  assert property (up_echo_drop |=> !follower)
+  else $error("kq_link_chk: ECHO_REQ dropped without a change to master");
+
+  a_echo_drop_kept :
+  assert property (follower && !up_echo_drop |=> follower)
+  else $error("kq_link_chk: change to master without an ECHO_REQ drop");
 
   // ===========================================================================
   // Log lanes
@@ -156,6 +181,8 @@ bind kq_link kq_link_chk u_kq_link_chk (
     .down_trig_push  (down_trig_push),
     .down_trig_full  (down_trig_full),
     .down_beacon_push(down_beacon_push),
+    .down_beacon_drop(down_beacon_drop),
+    .up_echo_drop    (up_echo_drop),
     .lane_valid      (lane_valid),
     .lane_code       (lane_code),
     .lane_detail     (lane_detail)

@@ -17,7 +17,9 @@ module kq_link_port_chk
     input logic                            trig_push,
     input logic                            trig_full,
     input logic                            beacon_push,
-    input logic                            echo_push
+    input logic                            beacon_drop,
+    input logic                            echo_push,
+    input logic                            echo_drop
 );
 
   localparam int PositionWidth = $clog2(LinkFrameWords);
@@ -126,6 +128,7 @@ module kq_link_port_chk
   logic [CountWidth-1:0] trig_ready;
   logic [  NumSlots-1:0] slot_ready;
   logic [  NumSlots-1:0] slot_push;
+  logic [  NumSlots-1:0] slot_drop;
   logic [  NumSlots-1:0] slot_start;
   logic                  trig_start;
   logic                  last_trigger;
@@ -137,9 +140,14 @@ module kq_link_port_chk
   assign slot_push[SlotReply]    = reply_lead[ReplyLead-1];
   assign slot_push[SlotRequest]  = echo_push_last;
   assign slot_push[SlotBeacon]   = beacon_push_last;
+  assign slot_drop[SlotReply]    = 1'b0;
+  assign slot_drop[SlotRequest]  = echo_drop;
+  assign slot_drop[SlotBeacon]   = beacon_drop;
 
   // A push in cycle x makes its frame ready in x + LLinkPortTx, and a reply
   // is ready LLinkEcho cycles after the start word of its request arrived.
+  // A drop in cycle x takes the waiting frame and the push of cycle x, so
+  // neither can start from x + 1.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       trig_push_last   <= 1'b0;
@@ -151,11 +159,11 @@ module kq_link_port_chk
       last_trigger     <= 1'b0;
     end else begin
       trig_push_last <= trig_push;
-      beacon_push_last <= beacon_push;
-      echo_push_last <= echo_push;
+      beacon_push_last <= beacon_push && !beacon_drop;
+      echo_push_last <= echo_push && !echo_drop;
       reply_lead <= ReplyLead'({reply_lead, respond_echo && rx_frame && rx_type == FRAME_ECHO_REQ});
       trig_ready <= trig_ready + CountWidth'(trig_push_last) - CountWidth'(trig_start);
-      slot_ready <= (slot_ready & ~slot_start) | slot_push;
+      slot_ready <= ((slot_ready & ~slot_start) | slot_push) & ~slot_drop;
       if (tx_start) begin
         last_trigger <= trig_start;
       end
@@ -170,6 +178,10 @@ module kq_link_port_chk
     a_slot_ready :
     assert property (slot_start[k] |-> slot_ready[k])
     else $error("kq_link_port_chk: frame of slot %0d sent before its ready cycle", k);
+
+    a_slot_dropped :
+    assert property (slot_drop[k] |=> !slot_start[k])
+    else $error("kq_link_port_chk: frame of slot %0d sent after its drop", k);
   end
 
   // ===========================================================================
@@ -256,5 +268,7 @@ bind kq_link_port kq_link_port_chk u_kq_link_port_chk (
     .trig_push   (trig_push),
     .trig_full   (trig_full),
     .beacon_push (beacon_push),
-    .echo_push   (echo_push)
+    .beacon_drop (beacon_drop),
+    .echo_push   (echo_push),
+    .echo_drop   (echo_drop)
 );

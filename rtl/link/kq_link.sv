@@ -67,6 +67,8 @@ module kq_link
   time_t                           down_trig_field;
   word_t                           down_trig_payload;
   logic                            down_beacon_push;
+  logic                            down_beacon_drop;
+  logic                            up_echo_drop;
   logic                            down_seq_load;
   logic        [ LinkSeqWidth-1:0] down_seq_value;
 
@@ -93,9 +95,11 @@ module kq_link
       .trig_payload ('0),
       .trig_full    (up_trig_full),
       .beacon_push  (1'b0),
+      .beacon_drop  (1'b0),
       .seq_load     (1'b0),
       .seq_value    ('0),
       .echo_push    (echo_push),
+      .echo_drop    (up_echo_drop),
       .echo_seq     (echo_seq)
   );
 
@@ -122,9 +126,11 @@ module kq_link
       .trig_payload (down_trig_payload),
       .trig_full    (down_trig_full),
       .beacon_push  (down_beacon_push),
+      .beacon_drop  (down_beacon_drop),
       .seq_load     (down_seq_load),
       .seq_value    (down_seq_value),
       .echo_push    (1'b0),
+      .echo_drop    (1'b0),
       .echo_seq     ('0)
   );
 
@@ -172,6 +178,19 @@ module kq_link
   assign reply_net = NetWidth'(up_rx_echo_count) - NetWidth'(up_rx_payload) -
       NetWidth'(latency_line[LatencyDelay-1]) - NetWidth'(reply_r_down);
 
+  // The lock and the echo requester also look one cycle ahead at these.
+  logic   up_reply_next;
+  logic   up_on_time_next;
+  logic   up_count_saturated_next;
+  logic   up_hold_saturated_next;
+  delay_t up_rtt_next;
+
+  assign up_reply_next           = up_rx_frame && up_rx_type == FRAME_ECHO_RSP;
+  assign up_on_time_next         = beacon_offset == '0;
+  assign up_count_saturated_next = up_rx_echo_count == '1;
+  assign up_hold_saturated_next  = up_rx_payload == '1;
+  assign up_rtt_next             = up_rx_echo_count - up_rx_payload;
+
   logic                       up_valid;
   logic                       down_valid;
   logic                       up_crc_error;
@@ -215,13 +234,13 @@ module kq_link
     up_type            <= up_rx_type;
     up_field           <= up_rx_field;
     up_payload         <= up_rx_payload;
-    up_on_time         <= beacon_offset == '0;
+    up_on_time         <= up_on_time_next;
     up_offset          <= beacon_offset[LinkWordWidth-1:0];
     up_load_time       <= up_rx_field + load_offset;
     up_late            <= trigger_margin[TimeWidth-1];
-    up_count_saturated <= up_rx_echo_count == '1;
-    up_hold_saturated  <= up_rx_payload == '1;
-    up_rtt             <= up_rx_echo_count - up_rx_payload;
+    up_count_saturated <= up_count_saturated_next;
+    up_hold_saturated  <= up_hold_saturated_next;
+    up_rtt             <= up_rtt_next;
     up_net             <= reply_net;
     up_r_up            <= latency_line[LatencyDelay-1];
     up_r_down          <= reply_r_down;
@@ -245,6 +264,9 @@ module kq_link
   logic        [              NumTriggers-1:0] trigger_lines;
   logic                                        beacon_interval_written;
   logic                                        echo_interval_written;
+  logic                                        follower_next;
+  logic                                        restart_next;
+  logic        [   LinkIntervalValueWidth-1:0] beacon_timeout_next;
   link_state_e                                 state;
   logic        [    LinkStatusEventsWidth-1:0] events_count;
   logic        [             LinkSeqWidth-1:0] sequence_number;
@@ -269,6 +291,9 @@ module kq_link
       .trigger_lines          (trigger_lines),
       .beacon_interval_written(beacon_interval_written),
       .echo_interval_written  (echo_interval_written),
+      .follower_next          (follower_next),
+      .restart_next           (restart_next),
+      .beacon_timeout_next    (beacon_timeout_next),
       .state                  (state),
       .odd                    (odd),
       .up_valid               (up_valid),
@@ -295,38 +320,48 @@ module kq_link
   logic                      echo_clear;
   logic                      echo_take;
   logic                      echo_differ;
+  logic                      echo_differ_next;
   logic                      echo_error;
   logic [ErrDetailWidth-1:0] echo_error_detail;
 
   kq_link_echo u_echo (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .active               (echo_active),
-      .cadence_restart      (echo_cadence_restart),
-      .interval             (echo_interval),
-      .push                 (echo_push),
-      .push_seq             (echo_seq),
-      .reply                (echo_reply),
-      .reply_seq            (up_field[FrameEchoSeqLsb+:LinkSeqWidth]),
-      .reply_count_saturated(up_count_saturated),
-      .reply_hold_saturated (up_hold_saturated),
-      .reply_rtt            (up_rtt),
-      .reply_net            (up_net),
-      .reply_r_up           (up_r_up),
-      .reply_r_down         (up_r_down),
-      .measuring            (echo_measuring),
-      .clear_count          (echo_clear),
-      .count_target         (echo_count),
-      .trim                 (trim),
-      .take                 (echo_take),
-      .differ               (echo_differ),
-      .delay                (delay),
-      .delay_rtt            (delay_rtt),
-      .delay_r_up           (delay_r_up),
-      .delay_r_down         (delay_r_down),
-      .odd                  (odd),
-      .error                (echo_error),
-      .error_detail         (echo_error_detail)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .active                    (echo_active),
+      .cadence_restart           (echo_cadence_restart),
+      .interval                  (echo_interval),
+      .push                      (echo_push),
+      .push_seq                  (echo_seq),
+      .reply                     (echo_reply),
+      .reply_seq                 (up_field[FrameEchoSeqLsb+:LinkSeqWidth]),
+      .reply_count_saturated     (up_count_saturated),
+      .reply_hold_saturated      (up_hold_saturated),
+      .reply_rtt                 (up_rtt),
+      .reply_net                 (up_net),
+      .reply_r_up                (up_r_up),
+      .reply_r_down              (up_r_down),
+      .reply_next                (up_reply_next),
+      .reply_seq_next            (up_rx_field[FrameEchoSeqLsb+:LinkSeqWidth]),
+      .reply_count_saturated_next(up_count_saturated_next),
+      .reply_hold_saturated_next (up_hold_saturated_next),
+      .reply_rtt_next            (up_rtt_next),
+      .reply_net_next            (reply_net),
+      .reply_r_up_next           (latency_line[LatencyDelay-1]),
+      .reply_r_down_next         (reply_r_down),
+      .differ_next               (echo_differ_next),
+      .measuring                 (echo_measuring),
+      .clear_count               (echo_clear),
+      .count_target              (echo_count),
+      .trim                      (trim),
+      .take                      (echo_take),
+      .differ                    (echo_differ),
+      .delay                     (delay),
+      .delay_rtt                 (delay_rtt),
+      .delay_r_up                (delay_r_up),
+      .delay_r_down              (delay_r_down),
+      .odd                       (odd),
+      .error                     (echo_error),
+      .error_detail              (echo_error_detail)
   );
 
   // ===========================================================================
@@ -374,6 +409,9 @@ module kq_link
       .trigger_lines          (trigger_lines),
       .beacon_interval_written(beacon_interval_written),
       .echo_interval_written  (echo_interval_written),
+      .follower_next          (follower_next),
+      .restart_next           (restart_next),
+      .beacon_timeout_next    (beacon_timeout_next),
       .up_valid               (up_valid),
       .up_crc_error           (up_crc_error),
       .up_frame               (up_frame),
@@ -384,6 +422,10 @@ module kq_link
       .up_offset              (up_offset),
       .up_load_time           (up_load_time),
       .up_late                (up_late),
+      .up_valid_next          (up_rx_valid),
+      .up_frame_next          (up_rx_frame),
+      .up_type_next           (up_rx_type),
+      .up_on_time_next        (up_on_time_next),
       .down_crc_error         (down_crc_error),
       .down_frame             (down_frame),
       .down_type              (down_type),
@@ -392,6 +434,7 @@ module kq_link
       .echo_error             (echo_error),
       .echo_error_detail      (echo_error_detail),
       .echo_rtt               (up_rtt),
+      .echo_differ_next       (echo_differ_next),
       .echo_reply             (echo_reply),
       .echo_active            (echo_active),
       .echo_cadence_restart   (echo_cadence_restart),
@@ -408,8 +451,10 @@ module kq_link
       .down_trig_field        (down_trig_field),
       .down_trig_payload      (down_trig_payload),
       .down_beacon_push       (down_beacon_push),
+      .down_beacon_drop       (down_beacon_drop),
       .down_seq_load          (down_seq_load),
       .down_seq_value         (down_seq_value),
+      .up_echo_drop           (up_echo_drop),
       .align                  (align),
       .pin_edge               (trig.pin_edge),
       .mark_broken            (trig.mark_broken),

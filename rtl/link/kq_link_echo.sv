@@ -25,6 +25,17 @@ module kq_link_echo
     input logic        [LinkRxLatencyWidth-1:0] reply_r_up,
     input logic        [LinkRxLatencyWidth-1:0] reply_r_down,
 
+    // reply of the next cycle
+    input  logic                                 reply_next,
+    input  logic        [      LinkSeqWidth-1:0] reply_seq_next,
+    input  logic                                 reply_count_saturated_next,
+    input  logic                                 reply_hold_saturated_next,
+    input  logic        [    LinkDelayWidth-1:0] reply_rtt_next,
+    input  logic signed [    LinkDelayWidth+1:0] reply_net_next,
+    input  logic        [LinkRxLatencyWidth-1:0] reply_r_up_next,
+    input  logic        [LinkRxLatencyWidth-1:0] reply_r_down_next,
+    output logic                                 differ_next,
+
     // state of the follower
     input  logic                                      measuring,
     input  logic                                      clear_count,
@@ -94,7 +105,9 @@ module kq_link_echo
   // ===========================================================================
 
   logic                    outstanding;
+  logic                    outstanding_next;
   logic [LinkSeqWidth-1:0] outstanding_seq;
+  logic [LinkSeqWidth-1:0] outstanding_seq_next;
   logic                    reply_good;
   logic                    abandon;
 
@@ -105,15 +118,24 @@ module kq_link_echo
   assign error = reply && !reply_good;
   assign error_detail = ErrDetailWidth'({reply_hold_saturated, reply_seq});
 
+  always_comb begin
+    outstanding_next     = outstanding;
+    outstanding_seq_next = outstanding_seq;
+    if (push) begin
+      outstanding_next     = 1'b1;
+      outstanding_seq_next = next_seq;
+    end else if (reply_good || !active) begin
+      outstanding_next = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       outstanding     <= 1'b0;
       outstanding_seq <= '0;
-    end else if (push) begin
-      outstanding     <= 1'b1;
-      outstanding_seq <= next_seq;
-    end else if (reply_good || !active) begin
-      outstanding <= 1'b0;
+    end else begin
+      outstanding     <= outstanding_next;
+      outstanding_seq <= outstanding_seq_next;
     end
   end
 
@@ -142,6 +164,19 @@ module kq_link_echo
 
   assign take   = reply_good && measuring && next_count >= count_goal;
   assign differ = reply_good && !measuring && result != taken;
+
+  // Differ of the next cycle
+  // The lock uses it only for a follower that is LOCKED in the next cycle.
+  // Such a follower is not measuring and takes no result in this cycle, so
+  // the measuring flag and a new taken result are left out.
+  result_t result_next;
+  logic    reply_good_next;
+
+  assign result_next = '{rtt: reply_rtt_next, r_up: reply_r_up_next, r_down: reply_r_down_next};
+  assign reply_good_next = reply_next && outstanding_next &&
+      reply_seq_next == outstanding_seq_next && !reply_count_saturated_next &&
+      !reply_hold_saturated_next && reply_net_next >= 0;
+  assign differ_next = reply_good_next && result_next != taken;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

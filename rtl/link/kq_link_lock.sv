@@ -20,6 +20,9 @@ module kq_link_lock
     input logic [              NumTriggers-1:0] trigger_lines,
     input logic                                 beacon_interval_written,
     input logic                                 echo_interval_written,
+    input logic                                 follower_next,
+    input logic                                 restart_next,
+    input logic [   LinkIntervalValueWidth-1:0] beacon_timeout_next,
 
     // UP receive, event cycle a + L_LINK_CHECK
     input logic                      up_valid,
@@ -32,6 +35,10 @@ module kq_link_lock
     input logic  [LinkWordWidth-1:0] up_offset,
     input time_t                     up_load_time,
     input logic                      up_late,
+    input logic                      up_valid_next,
+    input logic                      up_frame_next,
+    input logic  [              3:0] up_type_next,
+    input logic                      up_on_time_next,
 
     // DOWN receive, event cycle a + L_LINK_CHECK
     input logic       down_crc_error,
@@ -44,6 +51,7 @@ module kq_link_lock
     input  logic                      echo_error,
     input  logic [ErrDetailWidth-1:0] echo_error_detail,
     input  logic [LinkDelayWidth-1:0] echo_rtt,
+    input  logic                      echo_differ_next,
     output logic                      echo_reply,
     output logic                      echo_active,
     output logic                      echo_cadence_restart,
@@ -64,8 +72,12 @@ module kq_link_lock
     output time_t                     down_trig_field,
     output logic  [LinkWordWidth-1:0] down_trig_payload,
     output logic                      down_beacon_push,
+    output logic                      down_beacon_drop,
     output logic                      down_seq_load,
     output logic  [ LinkSeqWidth-1:0] down_seq_value,
+
+    // UP transmit
+    output logic up_echo_drop,
 
     // time base and triggers
            kq_align_if.link                   align,
@@ -262,18 +274,48 @@ module kq_link_lock
   // ===========================================================================
 
   interval_t since_beacon;
+  interval_t since_beacon_next;
 
   assign timeout = state == LINK_LOCKED && !beacon_good && since_beacon >= beacon_timeout;
+
+  always_comb begin
+    since_beacon_next = since_beacon;
+    if (lock_enter || beacon_good) begin
+      since_beacon_next = interval_t'(1);
+    end else if (since_beacon != '1) begin
+      since_beacon_next = since_beacon + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       since_beacon <= '0;
-    end else if (lock_enter || beacon_good) begin
-      since_beacon <= interval_t'(1);
-    end else if (since_beacon != '1) begin
-      since_beacon <= since_beacon + 1'b1;
+    end else begin
+      since_beacon <= since_beacon_next;
     end
   end
+
+  // ===========================================================================
+  // Lock loss and role change of the next cycle
+  // ===========================================================================
+
+  // A frame chosen now starts in the next cycle, so a waiting BEACON or
+  // ECHO_REQ is dropped one cycle ahead of the change. The loss terms are
+  // exact only for a follower that is LOCKED in the next cycle, because no
+  // BEACON waits in any other case.
+  logic up_beacon_next;
+  logic timeout_next;
+  logic loss_next;
+
+  assign up_beacon_next = up_frame_next && up_type_next == FRAME_BEACON;
+  assign timeout_next = !(up_beacon_next && up_on_time_next) &&
+      since_beacon_next >= beacon_timeout_next;
+  assign loss_next = follower_next && (restart_next || (up_valid && !up_valid_next) ||
+                                       echo_differ_next || (up_beacon_next && !up_on_time_next) ||
+                                       timeout_next);
+
+  assign down_beacon_drop = loss_next;
+  assign up_echo_drop = follower && !follower_next;
 
   // ===========================================================================
   // DOWN trigger queue occupancy

@@ -32,10 +32,12 @@ module kq_link_port
     output logic        trig_full,
 
     input logic                    beacon_push,
+    input logic                    beacon_drop,
     input logic                    seq_load,
     input logic [LinkSeqWidth-1:0] seq_value,
 
     input logic                    echo_push,
+    input logic                    echo_drop,
     input logic [LinkSeqWidth-1:0] echo_seq
 );
 
@@ -129,9 +131,11 @@ module kq_link_port
       .trig_payload(trig_payload),
       .trig_full   (trig_full),
       .beacon_push (beacon_push),
+      .beacon_drop (beacon_drop),
       .seq_load    (seq_load),
       .seq_value   (seq_value),
       .echo_push   (echo_push),
+      .echo_drop   (echo_drop),
       .echo_seq    (echo_seq),
       .reply_push  (reply_push),
       .reply_seq   (reply_seq)

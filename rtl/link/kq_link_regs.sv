@@ -27,6 +27,11 @@ module kq_link_regs
     output logic                   beacon_interval_written,
     output logic                   echo_interval_written,
 
+    // role, restart and timeout of the next cycle
+    output logic                              follower_next,
+    output logic                              restart_next,
+    output logic [LinkIntervalValueWidth-1:0] beacon_timeout_next,
+
     // status
     input link_state_e                             state,
     input logic                                    odd,
@@ -189,9 +194,15 @@ module kq_link_regs
   logic apply_cmd;
   logic new_follower;
 
-  assign apply_ctrl   = apply && apply_word == WordCtrl;
-  assign apply_cmd    = apply && apply_word == WordCmd;
+  assign apply_ctrl = apply && apply_word == WordCtrl;
+  assign apply_cmd = apply && apply_word == WordCmd;
   assign new_follower = apply_data[LinkCtrlFollowerLsb];
+
+  assign follower_next = apply_ctrl ? new_follower : follower;
+  assign restart_next = (apply_cmd && apply_data[LinkCmdRestartLsb]) ||
+      (apply_ctrl && new_follower != follower);
+  assign beacon_timeout_next = (apply && apply_word == WordBeaconTimeout) ?
+      apply_data[LinkIntervalValueLsb+:IntervalWidth] : beacon_timeout;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -209,15 +220,15 @@ module kq_link_regs
       beacon_interval_written <= 1'b0;
       echo_interval_written   <= 1'b0;
     end else begin
-      restart <= (apply_cmd && apply_data[LinkCmdRestartLsb]) ||
-          (apply_ctrl && new_follower != follower);
-      trigger <= apply && apply_word == WordTrigger;
-      trigger_lines <= apply_data[LinkTriggerLinesLsb+:LinkTriggerLinesWidth];
+      follower                <= follower_next;
+      restart                 <= restart_next;
+      beacon_timeout          <= beacon_timeout_next;
+      trigger                 <= apply && apply_word == WordTrigger;
+      trigger_lines           <= apply_data[LinkTriggerLinesLsb+:LinkTriggerLinesWidth];
       beacon_interval_written <= apply && apply_word == WordBeaconInterval;
-      echo_interval_written <= apply && apply_word == WordEchoInterval;
+      echo_interval_written   <= apply && apply_word == WordEchoInterval;
 
       if (apply_ctrl) begin
-        follower    <= new_follower;
         stop_enable <= apply_data[LinkCtrlStopLsb];
       end
       if (apply && apply_word == WordTrim) begin
@@ -228,9 +239,6 @@ module kq_link_regs
       end
       if (apply && apply_word == WordBeaconInterval) begin
         beacon_interval <= apply_data[LinkIntervalValueLsb+:IntervalWidth];
-      end
-      if (apply && apply_word == WordBeaconTimeout) begin
-        beacon_timeout <= apply_data[LinkIntervalValueLsb+:IntervalWidth];
       end
       if (apply && apply_word == WordEchoInterval) begin
         echo_interval <= apply_data[LinkIntervalValueLsb+:IntervalWidth];

@@ -20,10 +20,12 @@ module kq_link_tx
     output logic        trig_full,
 
     input logic                    beacon_push,
+    input logic                    beacon_drop,
     input logic                    seq_load,
     input logic [LinkSeqWidth-1:0] seq_value,
 
     input logic                    echo_push,
+    input logic                    echo_drop,
     input logic [LinkSeqWidth-1:0] echo_seq,
 
     input logic                    reply_push,
@@ -83,12 +85,20 @@ module kq_link_tx
   // ===========================================================================
 
   logic                      beacon_pending;
+  logic                      beacon_ready;
   logic                      request_pending;
+  logic                      request_ready;
   logic  [ LinkSeqWidth-1:0] request_seq;
   logic                      reply_pending;
   logic  [ LinkSeqWidth-1:0] reply_seq_held;
   logic  [LinkHoldWidth-1:0] reply_hold;
   send_e                     choice;
+
+  // A drop comes in the cycle before the role or state change, because a
+  // frame chosen in that cycle would start in the cycle of the change. It
+  // also takes the push of its own cycle.
+  assign beacon_ready  = beacon_pending && !beacon_drop;
+  assign request_ready = request_pending && !echo_drop;
 
   // A push in the cycle of a start keeps the slot full with the new frame.
   always_ff @(posedge clk) begin
@@ -97,8 +107,8 @@ module kq_link_tx
       request_pending <= 1'b0;
       reply_pending   <= 1'b0;
     end else begin
-      beacon_pending  <= beacon_push || (beacon_pending && choice != SEND_BEACON);
-      request_pending <= echo_push || (request_pending && choice != SEND_REQUEST);
+      beacon_pending  <= !beacon_drop && (beacon_push || (beacon_pending && choice != SEND_BEACON));
+      request_pending <= !echo_drop && (echo_push || (request_pending && choice != SEND_REQUEST));
       reply_pending   <= reply_push || (reply_pending && choice != SEND_REPLY);
     end
   end
@@ -123,7 +133,7 @@ module kq_link_tx
   logic last_trigger;
   logic slot_ready;
 
-  assign slot_ready = reply_pending || request_pending || beacon_pending;
+  assign slot_ready = reply_pending || request_ready || beacon_ready;
 
   always_comb begin
     choice = SEND_NONE;
@@ -131,7 +141,7 @@ module kq_link_tx
       if (slot_ready && (last_trigger || trig_empty)) begin
         if (reply_pending) begin
           choice = SEND_REPLY;
-        end else if (request_pending) begin
+        end else if (request_ready) begin
           choice = SEND_REQUEST;
         end else begin
           choice = SEND_BEACON;

@@ -1,7 +1,7 @@
 # kq_link_tx: frames leave whole, a start word only after the last word of
 # the frame before and idle words between frames. A waiting BEACON, ECHO_REQ
 # or ECHO_RSP starts within 2 x LinkFrameWords cycles of its ready cycle, and
-# never before it.
+# never before it. A dropped BEACON or ECHO_REQ never starts.
 # Unbounded proof (abc pdr) at the package sizes, with the CRC word left to
 # kq_link_tx_crc. The trigger queue is never pushed while full, and a slot is
 # pushed only while the other two are empty, so that the trigger queue is the

@@ -1,6 +1,7 @@
 # kq_link_tx cover: a BEACON served right after a TRIGGER, one served in the
-# last cycle of its two frame slots, and an ECHO_RSP sent after a TRIGGER
-# while the trigger queue is full.
+# last cycle of its two frame slots, an ECHO_RSP sent after a TRIGGER while
+# the trigger queue is full, and a BEACON and an ECHO_REQ dropped while they
+# wait behind another frame.
 
 [options]
 mode cover

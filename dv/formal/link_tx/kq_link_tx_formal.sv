@@ -17,9 +17,11 @@ module kq_link_tx_formal
     input logic  [                  47:0] trig_field,
     input logic  [                  15:0] trig_payload,
     input logic                           beacon_push,
+    input logic                           beacon_drop,
     input logic                           seq_load,
     input logic  [      LinkSeqWidth-1:0] seq_value,
     input logic                           echo_push,
+    input logic                           echo_drop,
     input logic  [      LinkSeqWidth-1:0] echo_seq,
     input logic                           reply_push,
     input logic  [      LinkSeqWidth-1:0] reply_seq
@@ -52,9 +54,11 @@ module kq_link_tx_formal
       .trig_payload(trig_payload),
       .trig_full   (trig_full),
       .beacon_push (beacon_push),
+      .beacon_drop (beacon_drop),
       .seq_load    (seq_load),
       .seq_value   (seq_value),
       .echo_push   (echo_push),
+      .echo_drop   (echo_drop),
       .echo_seq    (echo_seq),
       .reply_push  (reply_push),
       .reply_seq   (reply_seq)
@@ -101,6 +105,8 @@ module kq_link_tx_formal
 
   logic [NumSlots-1:0] slot_push;
   logic [NumSlots-1:0] slot_push_last;
+  logic [NumSlots-1:0] slot_drop;
+  logic [NumSlots-1:0] slot_drop_last;
   logic [NumSlots-1:0] slot_ready;
   logic [NumSlots-1:0] slot_start;
   logic                trig_start;
@@ -110,19 +116,25 @@ module kq_link_tx_formal
   assign slot_push[SlotReply]    = reply_push;
   assign slot_push[SlotRequest]  = echo_push;
   assign slot_push[SlotBeacon]   = beacon_push;
+  assign slot_drop[SlotReply]    = 1'b0;
+  assign slot_drop[SlotRequest]  = echo_drop;
+  assign slot_drop[SlotBeacon]   = beacon_drop;
   assign trig_start              = tx_start && start_type == FRAME_TRIGGER;
   assign slot_start[SlotReply]   = tx_start && start_type == FRAME_ECHO_RSP;
   assign slot_start[SlotRequest] = tx_start && start_type == FRAME_ECHO_REQ;
   assign slot_start[SlotBeacon]  = tx_start && start_type == FRAME_BEACON;
 
+  // A drop takes the waiting frame and the push of its own cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_push_last <= '0;
+      slot_drop_last <= '0;
       slot_ready     <= '0;
       last_trigger   <= 1'b0;
     end else begin
-      slot_push_last <= slot_push;
-      slot_ready     <= (slot_ready & ~slot_start) | slot_push_last;
+      slot_push_last <= slot_push & ~slot_drop;
+      slot_drop_last <= slot_drop;
+      slot_ready     <= ((slot_ready & ~slot_start) | slot_push_last) & ~slot_drop;
       if (tx_start) begin
         last_trigger <= trig_start;
       end
@@ -186,6 +198,7 @@ module kq_link_tx_formal
           end
           if (slot_start[k]) begin
             assert (slot_ready[k]);
+            assert (!slot_drop_last[k]);
           end
         end
       end
@@ -201,6 +214,8 @@ module kq_link_tx_formal
       cover (slot_start[SlotBeacon] && last_trigger);
       cover (slot_start[SlotBeacon] && last_trigger && int'(age[SlotBeacon]) == ServiceCycles - 1);
       cover (slot_start[SlotReply] && last_trigger && trig_full);
+      cover (slot_drop[SlotBeacon] && slot_ready[SlotBeacon] && !slot_start[SlotBeacon]);
+      cover (slot_drop[SlotRequest] && slot_ready[SlotRequest] && !slot_start[SlotRequest]);
     end
   end
 

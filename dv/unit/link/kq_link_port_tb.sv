@@ -56,9 +56,11 @@ module kq_link_port_tb;
   logic        [                  15:0] trig_payload [NumPorts];
   logic        [          NumPorts-1:0] trig_full;
   logic        [          NumPorts-1:0] beacon_push;
+  logic        [          NumPorts-1:0] beacon_drop;
   logic        [          NumPorts-1:0] seq_load;
   logic        [      LinkSeqWidth-1:0] seq_value    [NumPorts];
   logic        [          NumPorts-1:0] echo_push;
+  logic        [          NumPorts-1:0] echo_drop;
   logic        [      LinkSeqWidth-1:0] echo_seq     [NumPorts];
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
@@ -85,9 +87,11 @@ module kq_link_port_tb;
         .trig_payload (trig_payload[p]),
         .trig_full    (trig_full[p]),
         .beacon_push  (beacon_push[p]),
+        .beacon_drop  (beacon_drop[p]),
         .seq_load     (seq_load[p]),
         .seq_value    (seq_value[p]),
         .echo_push    (echo_push[p]),
+        .echo_drop    (echo_drop[p]),
         .echo_seq     (echo_seq[p])
     );
   end
@@ -179,6 +183,7 @@ module kq_link_port_tb;
   int                                replace_cover;
   int                                late_reply_cover;
   int                                load_cover;
+  int                                drop_cover       [NumSlots];
 
   task automatic reset_transmit(int p);
     trig_queue[p].delete();
@@ -293,6 +298,18 @@ module kq_link_port_tb;
     if (trig_full[p]) full_cover++;
   endtask
 
+  // A drop takes the frames that wait for a start from the next cycle and
+  // the push of its own cycle.
+  task automatic drop_slot(int p, int k, int c);
+    foreach (slots[p][k][i]) begin
+      if (slots[p][k][i].ready <= c + 1) begin
+        drop_cover[k]++;
+        break;
+      end
+    end
+    slots[p][k].delete();
+  endtask
+
   // Requests of the cycle, taken after its decision
   task automatic take_pushes(int p, int c);
     slot_entry_t entry;
@@ -305,6 +322,12 @@ module kq_link_port_tb;
     if (echo_push[p]) begin
       entry = '{c + LLinkPortTx, echo_seq[p], 0};
       slots[p][SlotRequest].push_back(entry);
+    end
+    if (beacon_drop[p]) begin
+      drop_slot(p, SlotBeacon, c);
+    end
+    if (echo_drop[p]) begin
+      drop_slot(p, SlotRequest, c);
     end
     if (seq_load[p]) begin
       load_pending[p] = 1'b1;
@@ -480,6 +503,7 @@ module kq_link_port_tb;
   int                      beacon_permille;
   int                      echo_permille;
   int                      cut_permille;
+  int                      drop_permille;
   bit                      back_to_back;
   bit                      quiet_echo;
   logic [LinkSeqWidth-1:0] trigger_seq     [NumPorts];
@@ -503,6 +527,7 @@ module kq_link_port_tb;
     echo_permille   = $urandom_range(0, 60);
     flip_permille   = ($urandom_range(3) == 0) ? 0 : $urandom_range(1, 12);
     cut_permille    = $urandom_range(0, 3);
+    drop_permille   = ($urandom_range(1) == 0) ? 0 : $urandom_range(1, 20);
   endtask
 
   // Inputs of a cycle are drawn on its falling edge, and the model then
@@ -531,6 +556,7 @@ module kq_link_port_tb;
     replace_cover    = 0;
     late_reply_cover = 0;
     load_cover       = 0;
+    drop_cover       = '{default: 0};
     crc_cover        = 0;
     cut_cover        = 0;
     saturated_cover  = 0;
@@ -538,8 +564,10 @@ module kq_link_port_tb;
     now              = '0;
     trig_push        = '0;
     beacon_push      = '0;
+    beacon_drop      = '0;
     seq_load         = '0;
     echo_push        = '0;
+    echo_drop        = '0;
     draw_line();
     draw_phase();
     reset_all();
@@ -584,9 +612,11 @@ module kq_link_port_tb;
         trig_payload[p] = {trigger_seq[p], 4'h0, 4'($urandom)};
         if (trig_push[p]) trigger_seq[p]++;
         beacon_push[p] = rst_n && $urandom_range(999) < beacon_permille;
+        beacon_drop[p] = $urandom_range(999) < drop_permille;
         echo_push[p] = rst_n && !quiet_echo && $urandom_range(999) < echo_permille;
         echo_seq[p] = request_seq[p];
         if (echo_push[p]) request_seq[p]++;
+        echo_drop[p] = $urandom_range(999) < drop_permille;
         seq_load[p]  = rst_n && $urandom_range(999) < 2;
         seq_value[p] = LinkSeqWidth'($urandom);
       end
@@ -635,13 +665,16 @@ module kq_link_port_tb;
     $display("overtakes %0d, full queue cycles %0d, packed triggers %0d, replaced %0d",
              overtake_cover, full_cover, packed_cover, replace_cover);
     $display("late replies %0d, sequence loads %0d", late_reply_cover, load_cover);
+    $display("dropped while waiting: beacon %0d request %0d", drop_cover[SlotBeacon],
+             drop_cover[SlotRequest]);
     if (sent_cover[PortUp][FRAME_BEACON] < MinCover || sent_cover[PortUp][FRAME_ECHO_REQ] < MinCover ||
         sent_cover[PortDown][FRAME_ECHO_RSP] < MinCover ||
         sent_cover[PortDown][FRAME_TRIGGER] < MinCover ||
         good_cover[PortUp][FRAME_ECHO_RSP] < MinCover || good_cover[PortUp][FRAME_BEACON] < MinCover ||
         crc_cover < MinCover || cut_cover < MinCover || saturated_cover < MinCover ||
         overtake_cover < MinCover || full_cover < MinCover || packed_cover < MinCover ||
-        replace_cover < MinCover || late_reply_cover < MinCover || load_cover < MinCover) begin
+        replace_cover < MinCover || late_reply_cover < MinCover || load_cover < MinCover ||
+        drop_cover[SlotBeacon] < MinCover || drop_cover[SlotRequest] < MinCover) begin
       $display("FAIL kq_link_port_tb: coverage below %0d", MinCover);
       errors++;
     end
