@@ -62,8 +62,15 @@ log records with the model, and fails on any assertion of the bound checkers.
        must leave DELAY unchanged, and a third master trigger is swept across
        the last word of the first TRIGGER frame to check the room of the DOWN
        queue in each cycle. A gap found by a BEACON, an echo result change in
-       LOCKED with DELAY kept, a restart without UP valid, a lock with
-       ECHO_COUNT at 15 and an unmapped register offset close the run.
+       LOCKED with DELAY kept, a restart without UP valid and a lock with
+       ECHO_COUNT at 15 follow. A follower then leaves LOCKED by restart, a
+       fall of UP valid and a BEACON timeout, and the master is made a
+       follower, each in the first and in the second cycle after a BEACON
+       interval point. A measuring follower is made master in the same two
+       cycles after an ECHO_REQ interval point. The BEACON or ECHO_REQ of
+       that point must not be sent, and a port with no other frame must send
+       idle words. An
+       unmapped register offset closes the run.
    * - ``cond_cond``, ``cond_ch_regs``, ``cond_channel``
      - Conditioning chain with skew, exact zero and clip counts, the channel
        registers, program-to-DAC timing of one channel, and its link stop and
@@ -559,7 +566,7 @@ The proofs are listed below with their last result.
      - Frames leave whole with the right CRC, idle words between them, and a
        start word only after the last word of the frame before. A waiting
        BEACON, ECHO_REQ or ECHO_RSP starts within 2 x 6 cycles of its ready
-       cycle and never before it.
+       cycle and never before it. A dropped BEACON or ECHO_REQ never starts.
      - Package sizes. The trigger queue is never pushed while full, and a
        slot is pushed only while the other two are empty.
      - unbounded
@@ -688,8 +695,9 @@ full run.
    * - ``kq_cover_link_port``
      - A CRC error, a frame cut by the receive valid, a saturated echo count,
        a full trigger queue, a BEACON, ECHO_REQ or ECHO_RSP sent ahead of a
-       ready TRIGGER, a BEACON right after a TRIGGER and a replaced ECHO_RSP.
-     - 7
+       ready TRIGGER, a BEACON right after a TRIGGER, a replaced ECHO_RSP and
+       a waiting BEACON and ECHO_REQ dropped.
+     - 9
      - none in a coverage run of ``link_port`` and ``link_unit`` with seeds
        1 to 4 (section 4.3). ``make coverage`` not yet run with them
    * - ``kq_link_chk``
@@ -771,14 +779,14 @@ has not been through ``make coverage``. ``top_cap_stream`` hits it.
 
 The link benches were run alone under coverage (``scripts/coverage.py``
 with ``link_unit`` and ``link_port``). Over the shipped files they build
-(``rtl/link`` with the FIFO and the common files), they reached 97.4 % of
-156 line points and 96.5 % of 226 branch points, and over ``rtl/link`` alone
-148 of 152 line points and 204 of 212 branch points. The 11 cover points of
+(``rtl/link`` with the FIFO and the common files), they reached 97.5 % of
+157 line points and 96.6 % of 234 branch points, and over ``rtl/link`` alone
+149 of 153 line points and 212 of 220 branch points. The 13 cover points of
 ``kq_cover_link_port`` and ``kq_link_chk`` were all hit in that run. A
 second coverage run of the top-level link tests (``top_link_*`` without
 ``top_link_align``, which hangs) added the echo result change in ALIGNING,
 an abandoned echo request and a follower's full event and DOWN trigger
-queues, so the two runs together reach 150 of 152 line points and 206 of 212
+queues, so the two runs together reach 151 of 153 line points and 214 of 220
 branch points of ``rtl/link``. Every link counter of the harness was hit in
 that run except ``link_start_align``. The points of ``rtl/link`` that stay
 unreached are listed below with their reasons.
@@ -789,22 +797,22 @@ unreached are listed below with their reasons.
 
    * - Point
      - Reason
-   * - ``kq_link_port.sv`` lines 99 and 107
+   * - ``kq_link_port.sv`` lines 101 and 109
      - Unreachable. The reply delay line is one stage long with the
        specification's latencies, so the bodies of its shift loops are empty.
-   * - ``kq_link_lock.sv`` line 159, else
+   * - ``kq_link_lock.sv`` line 171, else
      - Unreachable. A follower is in DOWN only while UP valid is low, so a
        fall of UP valid never finds it there.
-   * - ``kq_link_echo.sv`` line 82, else
+   * - ``kq_link_echo.sv`` line 93, else
      - Not reached. A running cadence sends a request when the timer equals
        the interval, so the branch needs ECHO_INTERVAL at 0xffff and a fall
        to DOWN in the cycle in which the timer reaches it.
-   * - ``kq_link_tx.sv`` line 258, saturated hold
+   * - ``kq_link_tx.sv`` line 268, saturated hold
      - Unreachable. A waiting ECHO_RSP starts within two frames of its ready
        cycle (proof ``kq_link_tx``), so the hold never reaches 0xffff.
-   * - ``kq_link_regs.sv`` line 274, DROPS saturated
+   * - ``kq_link_regs.sv`` line 282, DROPS saturated
      - Not reached. DROPS saturates after 2^32 - 1 drops.
-   * - ``kq_link_lock.sv`` lines 273 and 460, else
+   * - ``kq_link_lock.sv`` lines 285 and 508, else
      - Not reached. The time since the last BEACON and the BEACON timer
        saturate after 65,535 cycles without a good BEACON or with
        BEACON_INTERVAL at 0, which is longer than the bench runs.

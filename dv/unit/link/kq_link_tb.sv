@@ -9,6 +9,8 @@ module kq_link_tb;
   localparam int Hops = Chips - 1;
   localparam int HistoryDepth = 256;
   localparam int Master = 0;
+  localparam int PortUp = 0;
+  localparam int PortDown = 1;
 
   typedef logic [LinkWordWidth-1:0] word_t;
 
@@ -534,22 +536,81 @@ module kq_link_tb;
   endtask
 
   // ===========================================================================
+  // Role and state changes at a waiting frame
+  // ===========================================================================
+
+  // The write takes effect in cycle effect (C + L_REG) of the time base of
+  // chip c.
+  task automatic write_reg_at(int c, logic [7:0] offset, logic [31:0] data, time_t effect);
+    @(negedge clk);
+    if (now[c] > effect - LReg) begin
+      $display("ERROR: chip %0d: write to 0x%02x for cycle %0d placed too late", c, offset, effect);
+      errors++;
+    end
+    while (now[c] < effect - LReg) begin
+      @(negedge clk);
+    end
+    write_reg(c, offset, data);
+    expect_equal($sformatf("chip %0d effect of the write to 0x%02x", c, offset),
+                 request_time[c] + LReg - 1, effect);
+  endtask
+
+  task automatic wait_time(int c, time_t at);
+    while (now[c] < at) begin
+      @(negedge clk);
+    end
+  endtask
+
+  // A port of chip c must send idle words from cycle first to cycle last.
+  task automatic expect_idle(string what, int c, int p, time_t first, time_t last);
+    word_t word;
+    while (1) begin
+      word = p == PortUp ? up_tx[c] : down_tx[c];
+      if (now[c] >= first && now[c] <= last && word != LinkIdleWord) begin
+        $display("ERROR: %s: chip %0d port %0d sends %h in cycle %0d", what, c, p, word, now[c]);
+        errors++;
+      end
+      if (now[c] >= last) begin
+        break;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  function automatic int count_sent(int c, int p, logic [3:0] frame_type, time_t first,
+                                    time_t last);
+    int count;
+    count = 0;
+    foreach (sent[c][p][k]) begin
+      if (sent[c][p][k].frame_type == frame_type && sent[c][p][k].at >= first &&
+          sent[c][p][k].at <= last) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
   logic        [31:0] value;
+  string              loss_causes  [    3] = '{"restart", "rx_lost", "timeout"};
   time_t              beacon_start;
   time_t              echo_start;
   logic               refused;
   time_t              edge_time;
   int                 lock_order   [    $];
   link_state_e        last_state   [Chips];
+  time_t              state_event  [Chips];
 
-  // state changes of every chip, in order
+  // State changes of every chip, in order. STATUS shows a change from the
+  // cycle after its event cycle.
   always_ff @(posedge clk) begin
     for (int c = 0; c < Chips; c++) begin
       last_state[c] <= state[c];
       if (rst_n && state[c] != last_state[c]) begin
+        state_event[c] <= now[c] - 1;
         if (state[c] == LINK_LOCKED) begin
           lock_order.push_back(c);
         end
@@ -1119,6 +1180,133 @@ module kq_link_tb;
                  hop_fixed[1] + up_latency[2] + 1);
     expect_equal("chip 2 state after 15 equal results", state[2], LINK_LOCKED);
     expect_equal("chip 2 RTT records after 15 equal results", count_records(2, ERR_LINK_RTT), 0);
+
+    // -------------------------------------------------------------------------
+    // BEACON waiting at a lock loss
+    // -------------------------------------------------------------------------
+
+    // Chip 2 sends only BEACONs on DOWN. The BEACON of interval point p is
+    // ready in p + L_LINK_PUSH, and the follower leaves LOCKED in p + 1 or
+    // p + 2 by a restart, a fall of UP valid or a BEACON timeout. The BEACON
+    // must not go out, and the port stays idle.
+    $display("BEACON at a lock loss");
+    write_reg(2, RegLinkEchoCount, 2);
+    foreach (loss_causes[cause]) begin
+      for (int offset = 1; offset <= LLinkPush; offset++) begin
+        time_t first;
+        time_t point;
+        time_t change;
+        string what;
+        what = $sformatf("%s in p + %0d", loss_causes[cause], offset);
+        wait_locked(2, 5000);
+        idle_cycles(20);
+        clear_monitors();
+        if (loss_causes[cause] == "timeout") begin
+          // The timeout counts from the last BEACON checked in LOCKED. Chip 1
+          // then stops its BEACONs, so that the timeout of chip 2 (700
+          // cycles) falls on p + offset.
+          idle_cycles(300);
+          write_reg(1, RegLinkBeaconInterval, 0);
+          idle_cycles(80);
+          change = last_beacon_event[2] + 700;
+          point  = change - offset;
+          first  = point - 300;
+          write_reg_at(2, RegLinkBeaconInterval, 300, first);
+        end else begin
+          write_reg(2, RegLinkBeaconInterval, 300);
+          first  = request_time[2] + LReg - 1;
+          point  = first + 300;
+          change = point + offset;
+          if (loss_causes[cause] == "restart") begin
+            write_reg_at(2, RegLinkCmd, 1, change);
+          end else begin
+            wait_time(2, change - LLinkValid);
+            up_valid_in[2] = 1'b0;
+          end
+        end
+        expect_idle(what, 2, PortDown, change, point + LLinkPush + LinkFrameWords);
+        idle_cycles(4);
+        expect_equal({what, ": event cycle"}, state_event[2], change);
+        expect_equal({what, ": state"}, state[2] == LINK_LOCKED, 0);
+        expect_equal({what, ": BEACON of the interval write"}, count_sent(
+                     2, PortDown, FRAME_BEACON, first + LLinkPush, first + LLinkPush), 1);
+        expect_equal({what, ": BEACONs after the loss"}, count_sent(
+                     2, PortDown, FRAME_BEACON, change, now[2]), 0);
+        if (loss_causes[cause] == "timeout") begin
+          expect_record(2, ERR_LINK_TIMEOUT, LinkLaneLock, change, 0);
+          write_reg(1, RegLinkBeaconInterval, 256);
+        end
+        @(negedge clk);
+        up_valid_in[2] = 1'b1;
+      end
+    end
+
+    // A master made a follower leaves LOCKED. Its DOWN port also answers the
+    // requests of chip 1, so only its BEACONs are checked.
+    $display("BEACON at the change to follower");
+    for (int offset = 1; offset <= LLinkPush; offset++) begin
+      time_t first;
+      time_t point;
+      time_t change;
+      wait_locked(1, 5000);
+      wait_locked(2, 5000);
+      idle_cycles(20);
+      clear_monitors();
+      write_reg(Master, RegLinkBeaconInterval, 300);
+      first  = request_time[Master] + LReg - 1;
+      point  = first + 300;
+      change = point + offset;
+      write_reg_at(Master, RegLinkCtrl, 1, change);
+      wait_time(Master, point + LLinkPush + LinkFrameWords);
+      expect_equal($sformatf("master made a follower in p + %0d: event cycle", offset),
+                   state_event[Master], change);
+      expect_equal($sformatf("master made a follower in p + %0d: BEACON of the write", offset),
+                   count_sent(Master, PortDown, FRAME_BEACON, first + LLinkPush, change - 1), 1);
+      expect_equal($sformatf("master made a follower in p + %0d: BEACONs after", offset),
+                   count_sent(Master, PortDown, FRAME_BEACON, change, now[Master]), 0);
+      write_reg(Master, RegLinkCtrl, 0);
+      write_reg(Master, RegLinkBeaconInterval, 256);
+    end
+
+    // -------------------------------------------------------------------------
+    // ECHO_REQ waiting at the change to master
+    // -------------------------------------------------------------------------
+
+    // Chip 2 measures without reaching ECHO_COUNT and sends only ECHO_REQs on
+    // UP. The request of interval point q is ready in q + L_LINK_PUSH, and the
+    // chip becomes master in q + 1 or q + 2. The request must not go out, and
+    // the UP port of the master stays idle.
+    $display("ECHO_REQ at the change to master");
+    write_reg(2, RegLinkEchoCount, 15);
+    for (int offset = 1; offset <= LLinkPush; offset++) begin
+      time_t first;
+      time_t point;
+      time_t change;
+      string what;
+      what = $sformatf("master in q + %0d", offset);
+      clear_monitors();
+      write_reg(2, RegLinkCmd, 1);
+      idle_cycles(100);
+      expect_equal({what, ": measuring"}, state[2], LINK_MEASURING);
+      write_reg(2, RegLinkEchoInterval, 256);
+      first  = request_time[2] + LReg - 1;
+      point  = first + 256;
+      change = point + offset;
+      write_reg_at(2, RegLinkCtrl, 0, change);
+      expect_idle(what, 2, PortUp, change, point + LLinkPush + LinkFrameWords);
+      idle_cycles(4);
+      expect_equal({what, ": event cycle"}, state_event[2], change);
+      expect_equal({what, ": state"}, state[2], LINK_LOCKED);
+      expect_equal({what, ": ECHO_REQ of the interval write"}, count_sent(
+                   2, PortUp, FRAME_ECHO_REQ, first + LLinkPush, first + LLinkPush), 1);
+      expect_equal({what, ": ECHO_REQs after the change"}, count_sent(
+                   2, PortUp, FRAME_ECHO_REQ, change, now[2]), 0);
+      write_reg(2, RegLinkCtrl, 1);
+    end
+    write_reg(2, RegLinkEchoCount, 2);
+    wait_locked(2, 5000);
+    @(negedge clk);
+    expect_equal("chip 2 time against chip 1 after the role changes", now[2], now[1]);
 
     // -------------------------------------------------------------------------
     // Unmapped offset
