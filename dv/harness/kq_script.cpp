@@ -127,7 +127,7 @@ class Runner {
   // waiting
   void wait_for(const LiteHandle& op);
   void wait_for(const MemHandle& op);
-  LiteHandle write_at(uint32_t address, uint32_t data, int64_t at);
+  LiteHandle access_at(bool read, uint32_t address, uint32_t data, int64_t at);
 
   // commands
   void command(const Line& line, size_t* index, const std::vector<Line>& lines);
@@ -360,15 +360,17 @@ void Runner::wait_for(const MemHandle& op) {
   while (!op->done && !bench_->stopped()) bench_->step();
 }
 
-// A probe write to SCRATCH measures how long the port takes to accept, and
-// the write then goes out so that it is accepted in the cycle named by at.
-LiteHandle Runner::write_at(uint32_t address, uint32_t data, int64_t at) {
+// A probe access of the same kind to SCRATCH measures how long the port takes
+// to accept, and the access then goes out so that it is accepted in the cycle
+// named by at.
+LiteHandle Runner::access_at(bool read, uint32_t address, uint32_t data, int64_t at) {
   const bool saved_gaps = bench_->gaps;
   const bool saved_backpressure = bench_->backpressure;
   bench_->gaps = false;
   bench_->backpressure = false;
 
-  LiteHandle probe = bench_->lite.write(RegGlobalBase + RegScratch, 0);
+  const uint32_t scratch = RegGlobalBase + RegScratch;
+  LiteHandle probe = read ? bench_->lite.read(scratch) : bench_->lite.write(scratch, 0);
   const uint64_t queued = bench_->cycle();
   wait_for(probe);
   const uint64_t delay = probe->accept_cycle - queued;
@@ -380,11 +382,11 @@ LiteHandle Runner::write_at(uint32_t address, uint32_t data, int64_t at) {
           std::to_string(bench_->now()));
   } else {
     while (bench_->now() != issue && !bench_->stopped()) bench_->step();
-    op = bench_->lite.write(address, data);
+    op = read ? bench_->lite.read(address) : bench_->lite.write(address, data);
     wait_for(op);
     if (!op->dropped && !bench_->stopped() && op->accept_time != target) {
-      error("write accepted at " + std::to_string(op->accept_time) + ", not " +
-            std::to_string(target));
+      error(std::string(read ? "read" : "write") + " accepted at " +
+            std::to_string(op->accept_time) + ", not " + std::to_string(target));
     }
   }
   bench_->gaps = saved_gaps;
@@ -414,7 +416,7 @@ void Runner::do_write(const Line& line, size_t first, bool blocking) {
       error("nb write takes no at=");
       return;
     }
-    LiteHandle op = write_at(address, data, key(line, "at", 0));
+    LiteHandle op = access_at(false, address, data, key(line, "at", 0));
     if (op && !op->dropped && !bench_->stopped()) {
       check_resp("write " + hex(address), op->resp, line);
       check_mapped(target, op->resp);
@@ -433,7 +435,7 @@ void Runner::do_write(const Line& line, size_t first, bool blocking) {
 }
 
 void Runner::do_read(const Line& line, size_t first, bool blocking) {
-  allow(line, {"expect", "mask", "resp", "within", "name"}, true);
+  allow(line, {"expect", "mask", "resp", "within", "name", "at"}, true);
   if (line.words.size() != first + 1) {
     error("read takes an address");
     return;
@@ -447,11 +449,21 @@ void Runner::do_read(const Line& line, size_t first, bool blocking) {
     return;
   }
   const uint32_t address = static_cast<uint32_t>(value(target));
-  LiteHandle op = bench_->lite.read(address);
-  within(line, op, nullptr);
-  name(line, op, nullptr);
-  if (!blocking) return;
-  wait_for(op);
+  LiteHandle op;
+  if (has(line, "at")) {
+    if (!blocking) {
+      error("nb read takes no at=");
+      return;
+    }
+    op = access_at(true, address, 0, key(line, "at", 0));
+    if (!op) return;
+  } else {
+    op = bench_->lite.read(address);
+    within(line, op, nullptr);
+    name(line, op, nullptr);
+    if (!blocking) return;
+    wait_for(op);
+  }
   if (op->dropped || bench_->stopped()) return;
   check_resp("read " + hex(address), op->resp, line);
   check_mapped(target, op->resp);
@@ -539,7 +551,7 @@ void Runner::do_start(const Line& line) {
 
   LiteHandle op;
   if (has(line, "when")) {
-    op = write_at(start_reg, command, key(line, "when", 0));
+    op = access_at(false, start_reg, command, key(line, "when", 0));
   } else {
     op = bench_->lite.write(start_reg, command);
     wait_for(op);
@@ -1351,7 +1363,7 @@ void Runner::command(const Line& line, size_t* index, const std::vector<Line>& l
         RegChannelBase + RegChannelSpan * static_cast<uint32_t>(key(line, "ch", 0)) + RegChCmd;
     LiteHandle op;
     if (has(line, "at")) {
-      op = write_at(address, bit, key(line, "at", 0));
+      op = access_at(false, address, bit, key(line, "at", 0));
     } else {
       op = bench_->lite.write(address, bit);
       wait_for(op);
