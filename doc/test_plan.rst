@@ -166,6 +166,11 @@ log records with the model, and fails on any assertion of the bound checkers.
        RDO that starts right after a window closes and is ended by a readout
        reset before it opens, while the result of that window is still in
        the result pipeline.
+   * - ``top_log_drops_cycle``
+     - LOG_DROPS read with its sample cycle swept from *t* to *t* + 4, where
+       a ``COND_LATE`` in cycle *t* finds its lane held by a full log FIFO.
+       It is a known failure, because the RTL returns the count without the
+       drop to a read that samples in *t* + 2 and shows it from *t* + 3.
    * - ``top_random``, ``top_random_ro``, ``top_random_cond``,
        ``top_random_cap``
      - Random programs on eight channels with host traffic, with readout,
