@@ -491,6 +491,74 @@ are listed below.
        opens, right after the window before), ``readout_end``,
        ``readout_exact``, ``top_random_ro`` seed 142 of a run of seeds 100 to
        163
+   * - RTL-22
+     - With the log FIFO full and lanes waiting, a LOG_INFO pop moved no
+       record in its own cycle, so the waiting lane stayed full one cycle
+       longer and its next event was counted as a drop. The FIFO also
+       refused a push while full even with a pop in the same cycle.
+     - medium
+     - The shared FIFO takes a push while full when a pop frees the head in
+       the same cycle. The log arbiter searches the occupied lanes
+       regardless of room and grants when the FIFO is not full or is popped.
+     - ``top_log_pop_push``, ``periph_errlog``, ``common_fifo``, the
+       ``kq_fifo`` proof
+   * - RTL-23
+     - A capture reset accepted while a record's payload was still being
+       written into the FIFO kept the drain open one cycle longer, so the
+       record completing two cycles after the true drain end was dropped.
+     - medium
+     - The drain ends on the AXI4 handshakes alone. The staged payload is
+       discarded by the flush at the drain end.
+     - ``top_cap_drain_payload``, ``capture_drain``, the ``kq_cap_admit``
+       proof
+   * - RTL-24
+     - A BEACON waiting on DOWN was still sent after the follower left
+       LOCKED, and an ECHO_REQ waiting on UP after the chip became master,
+       when the change came between the interval point and the frame's start.
+     - medium
+     - The lock unit drops the waiting frame in the cycle before any lock
+       loss or change to master. A frame already started is sent whole.
+     - ``top_link_beacon_drop``, ``top_link_echo_drop``,
+       ``top_link_beacon_wait``, ``link_unit``, ``link_port``, the
+       ``kq_link_tx`` proof
+   * - RTL-25
+     - The capture master's BREADY came from a flop, so it was high in the
+       first cycle of a reset and low in the first cycle after it.
+     - medium
+     - BREADY is the unit's reset itself, gated at the top like every other
+       ready and valid of the AXI ports.
+     - ``top_reset_handshakes``, ``capture_exact``
+   * - RTL-26
+     - The bound checker of the capture ring room compared a room counted
+       against RPTR two cycles old with the current RPTR, so a legal RPTR
+       write ahead of WPTR stopped the simulation.
+     - low
+     - Both ring checkers count with RPTR as the admission does, and the
+       proof lets RPTR take any value in any cycle.
+     - ``top_cap_rptr_ahead``, ``capture_exact``, the ``kq_cap_admit`` proof
+   * - RTL-27
+     - Bound checkers that compared a signal with its ``$past`` value failed
+       in the first cycle after a reset of exactly one cycle, because the past
+       value came from before the reset.
+     - low
+     - Every such property treats a cycle after reset as idle, checked on
+       the readout, charge-sensing, envelope host and envelope memory
+       checkers. The other checkers were read for the same pattern.
+     - ``top_reset_window``, ``top_reset_widths``
+   * - RTL-28
+     - ``rst_n`` went straight from the pin to every flop and to the AXI
+       handshake gates. The timing run left it out as a false path, and no
+       run built or timed its distribution.
+     - high
+     - ``rst_n`` passes a flop at the pin and one flop per unit, so each
+       unit's reset net starts next to the unit and every unit leaves reset
+       in the same cycle, L_RESET = 2 cycles after the pin. The AXI readies
+       and valids are gated from the first low cycle of ``rst_n`` until the
+       units leave reset. Only the leaf nets are left out of the timing of
+       the linked netlist, and each is timed by the unit's layout from its
+       ``rst_n`` port.
+     - ``make pnr PNR_UNIT=kq_reset_tree``, ``make synth`` (reset tree
+       report), ``top_reset_handshakes``, ``top_reset_widths``
 
 6 Findings on the chip link
 ===========================
