@@ -562,12 +562,15 @@ void Model::link_pushes() {
 
   // Echo requests while not DOWN count as sent when handed to the port,
   // L_LINK_PUSH cycles before they are ready.
+  // A restart or an ECHO_INTERVAL write can hand over a request while the
+  // one before is still on its way to the port, so each keeps its own ready
+  // cycle.
   LinkPort& up = link_.ports[LinkPortUp];
-  if (up.request_pushed && cycle_ >= up.request_ready) {
+  while (!up.requests_pushed.empty() && up.requests_pushed.front().ready <= cycle_) {
     if (up.request_waiting) cover("link_request_replaced");
     up.request_waiting = true;
-    up.request = up.request_next;
-    up.request_pushed = false;
+    up.request = up.requests_pushed.front().frame;
+    up.requests_pushed.pop_front();
   }
   if (link_.follower && link_.state != LinkDown && link_.echo_interval != 0 &&
       cycle_ >= link_.echo_base && (cycle_ - link_.echo_base) % link_.echo_interval == 0) {
@@ -578,11 +581,11 @@ void Model::link_pushes() {
     }
     link_.outstanding = true;
     link_.outstanding_seq = link_.echo_seq;
-    up.request_pushed = true;
-    up.request_ready = cycle_ + LLinkPush;
-    up.request_next.type = FrameEchoReq;
-    up.request_next.field = link_.echo_seq;
-    up.request_next.payload = 0;
+    LinkQueued request;
+    request.frame.type = FrameEchoReq;
+    request.frame.field = link_.echo_seq;
+    request.ready = cycle_ + LLinkPush;
+    up.requests_pushed.push_back(request);
     link_.echo_seq = (link_.echo_seq + 1) & SeqMask;
   }
 
@@ -693,7 +696,7 @@ void Model::link_write(uint32_t offset, uint32_t data) {
         link_.follower = false;
         link_.state = LinkDown;
         link_.ports[LinkPortUp].request_waiting = false;
-        link_.ports[LinkPortUp].request_pushed = false;
+        link_.ports[LinkPortUp].requests_pushed.clear();
         link_.ports[LinkPortDown].beacon_seq_expected = false;
         cover("link_to_master");
       }

@@ -60,9 +60,7 @@ struct LinkPort {
   uint64_t reply_arrival = 0;
   bool request_waiting = false;
   LinkFrame request;
-  bool request_pushed = false;  // handed over, ready from request_ready
-  LinkFrame request_next;
-  uint64_t request_ready = 0;
+  std::deque<LinkQueued> requests_pushed;  // handed over, not yet ready
   uint64_t trigger_until = 0;  // last cycle of a TRIGGER on the line
   bool trigger_on_line = false;
   bool beacon_waiting = false;
