@@ -124,6 +124,8 @@ void Model::link_begin() {
     cover("link_locked");
   }
 
+  // An entry is free from the cycle in which it fires.
+  link_fire();
   link_valid_events();
   link_frame_events();
 
@@ -151,7 +153,6 @@ void Model::link_begin() {
     link_.stops.pop_front();
   }
 
-  link_fire();
   link_pushes();
   for (int port = 0; port < NumLinkPorts; ++port) link_transmit(port);
 }
@@ -591,8 +592,7 @@ void Model::link_pushes() {
 
   // beacons of a master or a LOCKED follower
   const bool beacons = !link_.follower || link_.state == LinkLocked;
-  const uint64_t base = link_.follower ? std::max(link_.beacon_write, link_.locked_since)
-                                       : link_.beacon_write;
+  const uint64_t base = std::max(link_.beacon_write, link_.locked_since);
   if (beacons && link_.beacon_interval != 0 && cycle_ >= base + LLinkPush &&
       (cycle_ - base - LLinkPush) % link_.beacon_interval == 0) {
     down.beacon_waiting = true;
@@ -697,7 +697,7 @@ void Model::link_write(uint32_t offset, uint32_t data) {
         link_.state = LinkDown;
         link_.ports[LinkPortUp].request_waiting = false;
         link_.ports[LinkPortUp].requests_pushed.clear();
-        link_.ports[LinkPortDown].beacon_seq_expected = false;
+        link_.ports[LinkPortDown].beacon_seq_expected = true;
         cover("link_to_master");
       }
       return;
