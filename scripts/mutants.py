@@ -408,8 +408,11 @@ def prove_row(row, work):
 
     The copy holds the unmodified file under gold/ and the faulty one in its
     place, and the script compares the two. Only a pass of eqy proves the row.
+    A counterexample, a crash, a time-out or a missing eqy leaves it UNPROVED.
     """
     started = time.monotonic()
+    if shutil.which("eqy") is None:
+        return "UNPROVED", "eqy is not on PATH", time.monotonic() - started
     copy = work / row["id"]
     make_copy(copy)
     number, reason = locate(row, copy)
@@ -483,7 +486,7 @@ def run(args):
         return 1
 
     args.work.mkdir(parents=True, exist_ok=True)
-    passed = failed = known_open = 0
+    passed = failed = 0
     active = []
     proved = []
     for row in rows:
@@ -568,25 +571,18 @@ def run(args):
                 else:
                     failed += 1
 
-        # A waived row keeps its written reason when its proof does not close,
-        # and the open proof is a known issue rather than a failure.
+        # A proof that does not pass, or does not run, fails its row.
         for job in as_completed(proofs):
             row = proofs[job]
             verdict, note, seconds = job.result()
-            if verdict == "UNPROVED" and row["status"].startswith("waived"):
-                verdict = "KNOWN-UNPROVED"
             details = [row["unit"], row["kind"], "eqy", f"{seconds:.0f} s"]
             print(f"{verdict} {row['id']} ({', '.join(details + ([note] if note else []))})",
                   flush=True)
             if verdict == "PROVED":
                 passed += 1
-            elif verdict == "KNOWN-UNPROVED":
-                known_open += 1
             else:
                 failed += 1
 
-    if known_open:
-        print(f"{known_open} known open proof{'' if known_open == 1 else 's'}, not counted")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
