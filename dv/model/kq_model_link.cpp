@@ -121,6 +121,10 @@ void Model::link_begin() {
     link_.last_beacon = cycle_;
     link_.trig_seq = link_.load_seq;
     link_.ports[LinkPortDown].beacon_seq_expected = true;
+    if (link_.seq_free) {
+      link_.seq_free = false;
+      link_.seq_free_until = cycle_ + StatusHistory;
+    }
     cover("link_locked");
   }
 
@@ -689,6 +693,7 @@ void Model::link_write(uint32_t offset, uint32_t data) {
         // a master reads LOCKED, so becoming a follower leaves LOCKED
         link_mark_broken();
         link_.follower = true;
+        link_.seq_free = true;
         link_restart();
       } else if (!follower && link_.follower) {
         if (link_.state == LinkLocked) link_mark_broken();
@@ -762,6 +767,9 @@ uint32_t Model::link_read(uint32_t offset, RegResult* result) {
         for (uint32_t valid_word : words) {
           result->choices.push_back((state_word & ~valid_bits) | (valid_word & valid_bits));
         }
+      }
+      if (link_.follower && (link_.seq_free || cycle_ < link_.seq_free_until)) {
+        result->care &= ~static_cast<uint32_t>(SeqMask << 16);
       }
       return link_status();
     }

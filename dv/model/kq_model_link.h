@@ -154,6 +154,11 @@ struct LinkModel {
 
   // STATUS of recent cycles, for reads that see a change one cycle late
   std::deque<uint32_t> status_history;
+
+  // The sequence number a follower reads is free from the change to
+  // follower until it has been LOCKED for as long as the history reaches.
+  bool seq_free = false;
+  uint64_t seq_free_until = 0;
 };
 
 }  // namespace kq
