@@ -4,9 +4,13 @@
 # file under gold/. Both designs start with a reset cycle. The descriptor
 # entries, the read flag and the reset net are kept out of the matched
 # points, and the descriptor outputs share one partition with the host read
-# data, so that a k-induction of depth 4 can see that the two flags differ
-# only in the cycle after a reset, when every entry is zero. Wide buses are
-# merged into one partition each to keep the number of runs small.
+# data, in which the two flags differ only in the cycle after a reset, when
+# every entry is zero. Wide buses are merged into one partition each to keep
+# the number of runs small.
+#
+# A k-induction of that partition fails its step at depths 2 and 4 from
+# states that no reset reaches, so it is proved with PDR, which finds its
+# own strengthening. It takes about 15 minutes of processor time.
 
 [gold]
 read_slang --top kq_env_mem_eqy rtl/common/kq_pkg.sv rtl/common/kq_env_if.sv rtl/common/kq_mem_if.sv rtl/common/kq_env_share_if.sv rtl/common/kq_ram_sp.sv dv/formal/prog_fetch/fakeram7_256x256_box.sv gold/rtl/env/kq_env_mem.sv dv/mutants/kq_env_mem_eqy.sv
@@ -42,8 +46,8 @@ merge env.count,share.count,share_count,u_env_mem.count_q
 use sat
 depth 5
 
-[strategy induction]
+[strategy pdr]
 use sby
-engine smtbmc bitwuzla
+engine abc pdr
 depth 4
 pin kq_env_mem_eqy.count
