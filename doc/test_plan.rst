@@ -146,6 +146,12 @@ log records with the model, and fails on any assertion of the bound checkers.
        and of RDOs hit by both a stop and a readout reset. The two commands
        come five cycles apart, the closest that two register writes can be
        accepted.
+   * - ``top_cap_cut_sums``
+     - SI and SQ in the integrated records of reflectometry windows on both
+       inputs that a stop, a readout reset, or both in one cycle end while
+       open, and of windows that run to their end past a halt that follows
+       the RDO pulse. A halt falls on an instruction boundary, so it cannot
+       cut a window while its RDO pulse plays.
    * - ``top_cap_charge``, ``top_cap_tags``
      - Integrated records of charge-sensing shots of every filter class, and
        the tags of 68 RDOs on both inputs with collisions and busy rejections.
@@ -190,7 +196,7 @@ log records with the model, and fails on any assertion of the bound checkers.
    * - ``link_port``
      - Two chip link ports back to back through a line with bit flips and
        receive valid drops (section 2.1).
-   * - ``top_link_*``, ``top_random_link``
+   * - ``top_link_*``, ``top_random_link*``
      - The chip link of one chip against the model, with a link peer on both
        ports (section 2.2).
    * - ``chain_lock``
@@ -315,13 +321,32 @@ tests and what each one checks are listed below.
      - Reset values, every range refusal, SOURCE locked by a waiting SYNC,
        BROKEN W1C, source 16 in LOG_INFO and LOG_STICKY, and a DROPS clear
        in the cycle of an increment.
-   * - ``top_random_link``
-     - Eight seeds of random link traffic, SYNCs on link-sourced lines and
-       host accesses, on a follower or a master.
+   * - ``top_link_beacon_drop``
+     - A restart of a LOCKED follower taking effect in *p* to *p* + 3 of a
+       BEACON interval point *p* with DOWN idle. The BEACON ready in *p* + 2
+       is dropped unless its start word left before the event cycle, and
+       then it is sent whole.
+   * - ``top_link_echo_drop``
+     - A CTRL write that makes a MEASURING follower master, taking effect in
+       *q* to *q* + 3 of an ECHO_REQ interval point *q*. The request is
+       dropped unless its start word left before the event cycle, and UP
+       then sends idle words.
+   * - ``top_link_beacon_wait``
+     - A BEACON waiting behind an ECHO_RSP or a TRIGGER when LOCKED ends by a
+       master made follower, a restart, ``LINK_RX_LOST``, ``LINK_RTT``,
+       ``LINK_BEACON`` and ``LINK_TIMEOUT``. It is dropped in every event
+       cycle up to the one in which it would start, and sent whole after it.
+       A LOCKED follower made master then keeps the BEACON phase of its lock.
+   * - ``top_random_link``, ``top_random_link_down_trigger``
+     - Random link traffic, SYNCs on link-sourced lines and host accesses, on
+       a follower or a master. Seeds 1 and 3 to 8 form the first entry, and
+       seed 2 is a known issue of its own.
 
-Against the RTL, seeds 2 and 5 of ``top_random_link`` fail (README known
+Against the RTL, ``top_random_link_down_trigger`` fails (README known
 issues). The other link tests pass on seeds 1 and 2, and ``top_random_link``
-on seeds 1, 3, 4, 6, 7 and 8. The
+on its seven seeds. The model leaves the STATUS sequence number of a
+follower unchecked from its change to follower until it locks, because the
+interface leaves it free. The
 model counters ``link_align_queue_busy``
 (a BEACON in ALIGNING while the event queue holds an entry) and
 ``link_request_replaced`` (an ECHO_REQ replaced before it left) are not
@@ -967,7 +992,8 @@ changes from reformatting are ignored, both in the code and in ``old``.
 ``mutants.py locate`` lists where every active row stands without running
 any test.
 
-Every verdict other than ``KILLED`` fails the run. They are listed below.
+Every verdict other than ``KILLED`` and ``PROVED`` fails the run. They are
+listed below.
 
 .. list-table::
    :header-rows: 1
@@ -994,7 +1020,8 @@ Every verdict other than ``KILLED`` fails the run. They are listed below.
      - A waived row with an ``eqy`` script in ``dv/mutants`` (named after the
        row) was proved equivalent to the unmodified unit.
    * - ``UNPROVED``
-     - That proof failed, ended undecided or reached its time limit.
+     - That proof found a counterexample, ended undecided, crashed, reached
+       its time limit or could not run because ``eqy`` is not installed.
    * - ``BADROW``, ``NOTEST``
      - A field of the row is malformed, or its test is not listed.
 
@@ -1062,8 +1089,8 @@ an active or a waived row, and its kind is that of its operator.
    * - readout
      - 4
      - 5
-     - 8
-     - 1
+     - 9
+     - 0
      - 2
    * - filter
      - 3
@@ -1098,29 +1125,30 @@ an active or a waived row, and its kind is that of its operator.
    * - Total
      - 21
      - 21
-     - 40
-     - 2
+     - 41
+     - 1
      - 7
 
-Every one of the 40 active rows was killed. 34 of them were killed in the
+Every one of the 41 active rows was killed. 34 of them were killed in the
 last full run of ``make mutants``. The seven rows drawn since (``periph_03``
-to ``periph_05``, ``env_04``, ``env_05``, ``nco_03`` and ``readout_11``) and
-the three rows whose files changed afterwards (``issue_02``, ``issue_05`` and
-``host_02``) were run alone with ``mutants.py run``. ``readout_11`` survived
+to ``periph_05``, ``env_04``, ``env_05``, ``nco_03`` and ``readout_11``), the
+three rows whose files changed afterwards (``issue_02``, ``issue_05`` and
+``host_02``) and ``readout_01``, which ``top_cap_cut_sums`` kills through the
+SI and SQ of a window that a stop or a readout reset ends, were run alone
+with ``mutants.py run``. ``readout_11`` survived
 its first run, and ``readout_exact`` was given a corner in which SI stays at
 its maximum while every odd sample is negative and carries a rounding bit.
 ``env_05`` narrows a cast that Verilator ``-Wall`` rejects, so it is left.
 
-Two rows are waived, each with its reason in the table. ``env_01`` is held
+One row is waived, with its reason in the table. ``env_01`` is held
 equivalent by reasoning on the reset state of the descriptor table. Its
 ``eqy`` script ``dv/mutants/env_01.eqy`` starts both designs with a reset
 cycle, keeps the descriptor entries and the read flag out of the matched
 points and puts the descriptor outputs and the host read data in one
-partition. The proof of that partition has not closed. Its base case holds
-to depth 4, but the induction step finds a counterexample at depths 2 and 4,
-and no strengthening has been written. So ``mutants.py run`` reports
-``env_01`` as ``UNPROVED`` and fails. ``readout_01`` only changes the sums of
-a shot that is already invalid. The seven rows left are four whose lines are
+partition. A k-induction of that partition fails its step from states that
+no reset reaches, so the script proves it with PDR. ``mutants.py run env_01``
+reports ``PROVED`` after 935 s, most of it on that partition, within the
+proof limit of 1,800 s. The seven rows left are four whose lines are
 gone and three (``readout_08``, ``readout_09`` and ``env_05``) whose faults
 stop Verilator ``-Wall``.
 
@@ -1188,7 +1216,7 @@ unmodified test. The results are listed below.
      - KILLED by the sweep of a third master trigger, which was added
        because the row survived the bench without it
 
-No link row is waived. With the link rows the table holds 56 rows: 46
-active, 2 waived and 8 left, with 24 control and 24 datapath rows among the
+No link row is waived. With the link rows the table holds 56 rows: 47
+active, 1 waived and 8 left, with 24 control and 24 datapath rows among the
 48 live rows. The per-unit table above does not count the link rows, and
 ``make mutants`` has not been run over the whole table since they were added.

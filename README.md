@@ -112,7 +112,7 @@ each and a closing line `N passed, N failed`:
   (`FORMAL_JOBS` sets the number).
 * `make mutants`: every active row of the mutant table, `MUTANT_JOBS` rows
   at once (all cores by default), and the `eqy` proof of every waived row
-  that has one.
+  that has one. A proof that does not pass, or cannot run, fails the target.
 
 The physical targets use the OpenROAD flow scripts for ASAP7 and are not part
 of `make ci`. They are listed below.
@@ -161,7 +161,7 @@ Each figure below names the make target and test that measured it.
 | Cover points of the chip link (`kq_cover_link_port`, `kq_link_chk`) in the same run | 11 of 11 hit | every point | `scripts/coverage.py link_unit link_port` |
 | Cover points of the test plan (SVA cover statements and testbench counters) | every point hit in the same data but `link_start_align` and `log_start_align`, whose test hung in that run and now passes and hits both | every point | `make coverage` |
 | Proofs | Before the chip link: 22 of 23 runs pass: 12 of 13 proofs (9 unbounded, the memory port bounded at 22, 18 and 18 cycles) and 10 cover runs that reach the proved states. `kq_barrier` reached the 900 s limit of `make formal` undecided on a machine at a load average near 35, and passed when run alone (166 s of processor time). The link proofs added since (`kq_link_tx`, `kq_link_tx_crc`, `kq_link_events` and their cover runs) pass when run alone, and the whole set has not been run since | all | `make formal` with `FORMAL_JOBS=2` |
-| Mutants killed | 46 of 46 active rows (34 in the last full run, the 12 rows added since, 6 of them in the chip link, and 3 rows whose files changed run alone), 2 rows waived, the `eqy` proof of `env_01` not closed, 8 rows left, 24 control and 24 datapath by operator among the 48 live rows. | every active row, at most 2 waived, half of the rows in control logic | `make mutants`, `mutants.py run` for single rows |
+| Mutants killed | 47 of 47 active rows (34 in the last full run, the 12 rows added since, 6 of them in the chip link, 3 rows whose files changed and `readout_01` run alone), 1 row waived (`env_01`, its `eqy` proof passing), 8 rows left, 24 control and 24 datapath by operator among the 48 live rows. | every active row, at most 2 waived, half of the rows in control logic | `make mutants`, `mutants.py run` for single rows |
 | Time base of each follower against the master's, three chips, random hops, every cycle after lock, 3 seeds | largest difference 0 cycles | 0 cycles | `make test` (`chain_lock`) |
 | Lock time, follower write to the first cycle on the master's time, ECHO_INTERVAL and BEACON_INTERVAL 256, ECHO_COUNT 4, 3 seeds | 986 to 1,005 cycles on chip 1, 1,036 to 1,078 cycles on chip 2 | none given | `make test` (`chain_lock`) |
 | Link trigger firing across chips, random SYNC programs on 1 to 8 channels, 3 seeds | first sample at *T* + L_SYNC + L_OUT on every chip, DAC streams equal to the master's in every cycle | same cycle on every chip | `make test` (`chain_sync`) |
@@ -353,15 +353,6 @@ testbench passes on the RTL under Verilator.
   needs 12 GB that the machine did not have free. The chip link has been
   timed alone only (`kq_link_syn`, +1220.6 ps), not inside the full design,
   and the boundary paths of specification section 8.4 were not timed again.
-* Rows `env_01` and `readout_01` of the mutant table are waived: the first
-  as equivalent, the second because it only changes the sums of a shot that
-  is already invalid. The `eqy` script of `env_01` has not closed its proof:
-  for the partition that holds the descriptor outputs and the host read data,
-  the base case holds to depth 4 but the induction step finds a
-  counterexample at depths 2 and 4, and no strengthening has been written.
-  `make mutants` reports the row as `KNOWN-UNPROVED` and does not count it.
-  The reason given for `readout_01` was written before the readout reset fix
-  (design review RTL-21) and has not been checked against the new RTL.
 * The proof that the issue queue is never empty at a decision assumes that
   the time base sends go once per prime and no earlier than 7 cycles after
   it. The time base is not proved to do so. The proof also rests on the word
@@ -405,11 +396,12 @@ testbench passes on the RTL under Verilator.
   `top_cap_stream` alone. The counter and the tests added with it have not
   been through `make coverage`, so the coverage figures above are from
   before.
-* `top_random_link` fails on two of its eight seeds against the RTL, and the
-  causes are not analysed. Seed 2 sees a TRIGGER on DOWN from a follower in
-  DOWN that the model does not send, and seed 5 a LOG_STATUS one record below
-  the model's. Until this is resolved, a follower that loses its UP link in
-  the cycles around a TRIGGER frame may forward that frame.
+* Seed 2 of `random_link` fails against the RTL and runs as the known entry
+  `top_random_link_down_trigger`, apart from the seven passing seeds of
+  `top_random_link`. It sees a TRIGGER on DOWN from a follower in DOWN that
+  the model does not send, and the cause is not analysed. Until this is
+  resolved, a follower that loses its UP link in the cycles around a TRIGGER
+  frame may forward that frame.
 * The test script times a register write by the time base in which it is
   issued, so a write accepted in the first cycles after a time-base load
   cannot be placed on one chip. `top_link_align` checks a START four cycles
