@@ -337,13 +337,16 @@ tests and what each one checks are listed below.
        ``LINK_BEACON`` and ``LINK_TIMEOUT``. It is dropped in every event
        cycle up to the one in which it would start, and sent whole after it.
        A LOCKED follower made master then keeps the BEACON phase of its lock.
+   * - ``top_link_trigger_lost``
+     - A TRIGGER whose event cycle is that of a fall of UP valid, dropped as
+       unlocked, and one a cycle before it, sent on DOWN.
    * - ``top_random_link``, ``top_random_link_down_trigger``
      - Random link traffic, SYNCs on link-sourced lines and host accesses, on
        a follower or a master. Seeds 1 and 3 to 8 form the first entry, and
        seed 2 is a known issue of its own.
 
-Against the RTL, ``top_random_link_down_trigger`` fails (README known
-issues). The other link tests pass on seeds 1 and 2, and ``top_random_link``
+Against the RTL, ``top_link_trigger_lost`` and
+``top_random_link_down_trigger`` fail (README known issues). The other link tests pass on seeds 1 and 2, and ``top_random_link``
 on its seven seeds. The model leaves the STATUS sequence number of a
 follower unchecked from its change to follower until it locks, because the
 interface leaves it free. The

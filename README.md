@@ -396,12 +396,13 @@ testbench passes on the RTL under Verilator.
   `top_cap_stream` alone. The counter and the tests added with it have not
   been through `make coverage`, so the coverage figures above are from
   before.
-* Seed 2 of `random_link` fails against the RTL and runs as the known entry
-  `top_random_link_down_trigger`, apart from the seven passing seeds of
-  `top_random_link`. It sees a TRIGGER on DOWN from a follower in DOWN that
-  the model does not send, and the cause is not analysed. Until this is
-  resolved, a follower that loses its UP link in the cycles around a TRIGGER
-  frame may forward that frame.
+* A follower handles a TRIGGER frame whose event cycle is also the event
+  cycle of a fall of UP valid as LOCKED, so it sends the frame on DOWN and
+  queues its trigger, where specification section 12.10 handles it as DOWN
+  and drops it as unlocked. `top_link_trigger_lost` shows it in that cycle
+  and one cycle later, and seed 2 of `random_link`, apart from the seven
+  passing seeds of `top_random_link`, meets it at random. Both are known
+  entries (`top_link_trigger_lost`, `top_random_link_down_trigger`).
 * The test script times a register write by the time base in which it is
   issued, so a write accepted in the first cycles after a time-base load
   cannot be placed on one chip. `top_link_align` checks a START four cycles
