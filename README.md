@@ -397,10 +397,9 @@ testbench passes on the RTL under Verilator.
   been through `make coverage`, so the coverage figures above are from
   before.
 * A follower handles a TRIGGER frame whose event cycle is also the event
-  cycle of a fall of UP valid as LOCKED, so it sends the frame on DOWN and
-  queues its trigger, where specification section 12.10 handles it as DOWN
-  and drops it as unlocked. `top_link_trigger_lost` shows it in that cycle
-  and one cycle later, and seed 2 of `random_link`, apart from the seven
+  cycle of a fall of UP valid as LOCKED and sends the frame on DOWN, where
+  specification section 12.10 handles it as DOWN and drops it as unlocked. `top_link_trigger_lost` places the fall in that
+  cycle and one cycle later, and seed 2 of `random_link`, apart from the seven
   passing seeds of `top_random_link`, meets it at random. Both are known
   entries (`top_link_trigger_lost`, `top_random_link_down_trigger`).
 * The test script times a register write by the time base in which it is
