@@ -121,9 +121,15 @@ void Model::link_begin() {
     link_.last_beacon = cycle_;
     link_.trig_seq = link_.load_seq;
     link_.ports[LinkPortDown].beacon_seq_expected = true;
+    if (link_.seq_free) {
+      link_.seq_free = false;
+      link_.seq_free_until = cycle_ + StatusHistory;
+    }
     cover("link_locked");
   }
 
+  // An entry is free from the cycle in which it fires.
+  link_fire();
   link_valid_events();
   link_frame_events();
 
@@ -151,7 +157,6 @@ void Model::link_begin() {
     link_.stops.pop_front();
   }
 
-  link_fire();
   link_pushes();
   for (int port = 0; port < NumLinkPorts; ++port) link_transmit(port);
 }
@@ -562,12 +567,15 @@ void Model::link_pushes() {
 
   // Echo requests while not DOWN count as sent when handed to the port,
   // L_LINK_PUSH cycles before they are ready.
+  // A restart or an ECHO_INTERVAL write can hand over a request while the
+  // one before is still on its way to the port, so each keeps its own ready
+  // cycle.
   LinkPort& up = link_.ports[LinkPortUp];
-  if (up.request_pushed && cycle_ >= up.request_ready) {
+  while (!up.requests_pushed.empty() && up.requests_pushed.front().ready <= cycle_) {
     if (up.request_waiting) cover("link_request_replaced");
     up.request_waiting = true;
-    up.request = up.request_next;
-    up.request_pushed = false;
+    up.request = up.requests_pushed.front().frame;
+    up.requests_pushed.pop_front();
   }
   if (link_.follower && link_.state != LinkDown && link_.echo_interval != 0 &&
       cycle_ >= link_.echo_base && (cycle_ - link_.echo_base) % link_.echo_interval == 0) {
@@ -578,18 +586,17 @@ void Model::link_pushes() {
     }
     link_.outstanding = true;
     link_.outstanding_seq = link_.echo_seq;
-    up.request_pushed = true;
-    up.request_ready = cycle_ + LLinkPush;
-    up.request_next.type = FrameEchoReq;
-    up.request_next.field = link_.echo_seq;
-    up.request_next.payload = 0;
+    LinkQueued request;
+    request.frame.type = FrameEchoReq;
+    request.frame.field = link_.echo_seq;
+    request.ready = cycle_ + LLinkPush;
+    up.requests_pushed.push_back(request);
     link_.echo_seq = (link_.echo_seq + 1) & SeqMask;
   }
 
   // beacons of a master or a LOCKED follower
   const bool beacons = !link_.follower || link_.state == LinkLocked;
-  const uint64_t base = link_.follower ? std::max(link_.beacon_write, link_.locked_since)
-                                       : link_.beacon_write;
+  const uint64_t base = std::max(link_.beacon_write, link_.locked_since);
   if (beacons && link_.beacon_interval != 0 && cycle_ >= base + LLinkPush &&
       (cycle_ - base - LLinkPush) % link_.beacon_interval == 0) {
     down.beacon_waiting = true;
@@ -686,6 +693,7 @@ void Model::link_write(uint32_t offset, uint32_t data) {
         // a master reads LOCKED, so becoming a follower leaves LOCKED
         link_mark_broken();
         link_.follower = true;
+        link_.seq_free = true;
         link_restart();
       } else if (!follower && link_.follower) {
         if (link_.state == LinkLocked) link_mark_broken();
@@ -693,8 +701,8 @@ void Model::link_write(uint32_t offset, uint32_t data) {
         link_.follower = false;
         link_.state = LinkDown;
         link_.ports[LinkPortUp].request_waiting = false;
-        link_.ports[LinkPortUp].request_pushed = false;
-        link_.ports[LinkPortDown].beacon_seq_expected = false;
+        link_.ports[LinkPortUp].requests_pushed.clear();
+        link_.ports[LinkPortDown].beacon_seq_expected = true;
         cover("link_to_master");
       }
       return;
@@ -759,6 +767,9 @@ uint32_t Model::link_read(uint32_t offset, RegResult* result) {
         for (uint32_t valid_word : words) {
           result->choices.push_back((state_word & ~valid_bits) | (valid_word & valid_bits));
         }
+      }
+      if (link_.follower && (link_.seq_free || cycle_ < link_.seq_free_until)) {
+        result->care &= ~static_cast<uint32_t>(SeqMask << 16);
       }
       return link_status();
     }
