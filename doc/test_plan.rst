@@ -179,6 +179,16 @@ log records with the model, and fails on any assertion of the bound checkers.
        RDO that starts right after a window closes and is ended by a readout
        reset before it opens, while the result of that window is still in
        the result pipeline.
+   * - ``top_log_pop_push``
+     - Eight channels keep the log FIFO full with ``COND_LATE`` records while
+       LOG_INFO is read at spacings of 0 to 7 cycles. Every pop moves a
+       waiting record in its own cycle, and the records and drops follow the
+       model.
+   * - ``top_cap_drain_payload``, ``top_cap_rptr_ahead``
+     - A capture reset swept around a record whose payload is staged in the
+       first drain cycle, with the record of *D* + 2 at offset 0. RPTR
+       written ahead of WPTR on an empty ring, and swept around an
+       admission, with the records admitted and dropped as counted from RPTR.
    * - ``top_log_drops_cycle``
      - LOG_DROPS read with its sample cycle swept from *t* to *t* + 4, where
        a ``COND_LATE`` in cycle *t* finds its lane held by a full log FIFO.
