@@ -914,6 +914,7 @@ L_SYNC          5       rising filter edge to the next start
 L_BAR           7       last arrival to the next start
 L_SWAP          9       minimum END duration, covers the fetch restart
 L_REG           3       register write accepted to its effect
+L_RESET         2       ``rst_n`` at the pin to the reset of every unit
 L_DRAIN         84      last issue cycle to the final channel state
 MIN_RO_DELAY    4       smallest RO_DELAY value
 ==============  ======  ====================================================================
@@ -1471,9 +1472,17 @@ any event.
 
 ``rst_n`` is synchronous and active low. It resets every control register, the
 time base, every channel to IDLE, the frames to zero, the error log and the
-registers to their reset values. Memory contents are not reset. No port
-accepts a transfer while ``rst_n`` is low, and every ready and valid output is
-low during reset.
+registers to their reset values. Memory contents are not reset.
+
+``rst_n`` passes two flops on its way to the units, one at the pin and one per
+unit, so every unit sees it L_RESET cycles late. A unit is held in reset in
+cycle *t* when ``rst_n`` was low in cycle *t* - L_RESET, and until then it
+works on. The AXI readies and valids (``AWREADY``, ``WREADY``, ``BVALID``,
+``ARREADY`` and ``RVALID`` of both slave ports, ``AWVALID``, ``WVALID`` and
+``BREADY`` of the capture master) are low in cycle *t* when ``rst_n`` is low in
+any of the cycles *t* - L_RESET to *t*. No port therefore accepts a transfer
+from the first cycle in which ``rst_n`` is low until the units leave reset, and
+``BREADY`` is high in every other cycle. A reset of one cycle is enough.
 
 The soft resets are commands. Channel stop (section 4.7) holds nothing in reset.
 Readout reset and capture reset are described with their units. A transfer that

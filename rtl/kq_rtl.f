@@ -79,4 +79,5 @@ rtl/capture/kq_cap_raw.sv
 rtl/capture/kq_cap_admit.sv
 rtl/capture/kq_cap_burst.sv
 rtl/capture/kq_capture.sv
+rtl/top/kq_reset_tree.sv
 rtl/top/kq_top.sv

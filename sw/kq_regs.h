@@ -51,6 +51,7 @@
 #define KQ_L_BAR         7u
 #define KQ_L_SWAP        9u
 #define KQ_L_REG         3u
+#define KQ_L_RESET       2u
 #define KQ_L_DRAIN       84u
 #define KQ_MIN_RO_DELAY  4u
 

@@ -16,7 +16,7 @@ export PLATFORM = asap7
 # level, so that cells can be counted per unit. Slang names every instance of a
 # module after its path, so the kept modules are listed by their full names.
 KQ_CHANNEL_UNITS = prog_fetch decode issue nco env_mem env cond ch_regs
-KQ_TOP_UNITS     = host_regs reg_xbar mem_port errlog timebase trigger barrier env_host meas stats capture
+KQ_TOP_UNITS     = reset_tree host_regs reg_xbar mem_port errlog timebase trigger barrier env_host meas stats capture
 
 kq_channel_keep = kq_channel$$$(1) $(foreach u,$(KQ_CHANNEL_UNITS),kq_$(u)$$$(1).u_$(u))
 
@@ -59,6 +59,10 @@ else
   KQ_UNIT                   = 1
   ifneq ($(KQ_UNIT_NETLIST),)
     export SYNTH_NETLIST_FILES = $(KQ_UNIT_NETLIST)
+  endif
+  # the leaves of kq_top
+  ifeq ($(KQ_TOP),kq_reset_tree)
+    export VERILOG_TOP_PARAMS = Leaves 21
   endif
 endif
 
@@ -162,7 +166,7 @@ export PRE_GLOBAL_ROUTE_TCL = $(KQ_SYN_DIR)/pnr_repair.tcl
 # cut from the netlists of make synth, under the name of their module.
 KQ_PNR_RTL_UNITS     = kq_sincos kq_qmc kq_fir_leaf kq_iir_syn kq_skew \
                        kq_ro_nco kq_ddc kq_integrator kq_discriminator kq_charge_sense \
-                       kq_stats_syn kq_env_interp kq_env_mix kq_link_syn
+                       kq_stats_syn kq_env_interp kq_env_mix kq_link_syn kq_reset_tree
 KQ_PNR_CHANNEL_UNITS = kq_prog_fetch kq_decode kq_issue kq_nco kq_env_mem kq_ch_regs
 KQ_PNR_TOP_UNITS     = kq_host_regs kq_reg_xbar kq_mem_port kq_errlog kq_timebase \
                        kq_trigger kq_barrier kq_env_host kq_meas kq_capture

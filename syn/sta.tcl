@@ -14,9 +14,13 @@ read_verilog $::env(KQ_NETLIST)
 link_design $::env(KQ_DESIGN)
 read_sdc $::env(KQ_SDC)
 
-# The reset net has no buffer tree before placement, so its paths are left out
-# here and are timed once the tree is built.
-set_false_path -from [get_ports rst_n]
+# The leaf nets of the reset tree have no buffer tree before placement, so the
+# paths from the leaf flops into the units are left out here. Make pnr times
+# each of them from the unit's rst_n port, whose budget covers the leaf flop.
+set reset_leaves [get_pins -quiet u_reset_tree/leaf_rst_n*]
+if {[llength $reset_leaves] > 0} {
+  set_false_path -through $reset_leaves
+}
 
 # =============================================================================
 # Reports

@@ -180,28 +180,88 @@ module kq_top
   kq_link_trig_if link_trig_bus ();
 
   // ===========================================================================
+  // Reset distribution
+  // ===========================================================================
+
+  localparam int ResetHostRegs = 0;
+  localparam int ResetMemPort = 1;
+  localparam int ResetErrlog = 2;
+  localparam int ResetTimebase = 3;
+  localparam int ResetTrigger = 4;
+  localparam int ResetBarrier = 5;
+  localparam int ResetLink = 6;
+  localparam int ResetEnvHost = 7;
+  localparam int ResetMeas = 8;
+  localparam int ResetStats = 9;
+  localparam int ResetCapture = 10;
+  localparam int ResetReadout0 = 11;
+  localparam int ResetChannel0 = ResetReadout0 + NumInputs;
+  localparam int NumResetLeaves = ResetChannel0 + NumChannels;
+
+  logic [NumResetLeaves-1:0] unit_rst_n;
+  logic                      port_enable;
+
+  kq_reset_tree #(
+      .Leaves(NumResetLeaves)
+  ) u_reset_tree (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .leaf_rst_n (unit_rst_n),
+      .port_enable(port_enable)
+  );
+
+  // AXI handshakes before the port gate
+  logic unit_s_axil_awready;
+  logic unit_s_axil_wready;
+  logic unit_s_axil_bvalid;
+  logic unit_s_axil_arready;
+  logic unit_s_axil_rvalid;
+  logic unit_s_axi_awready;
+  logic unit_s_axi_wready;
+  logic unit_s_axi_bvalid;
+  logic unit_s_axi_arready;
+  logic unit_s_axi_rvalid;
+  logic unit_m_axi_awvalid;
+  logic unit_m_axi_wvalid;
+  logic unit_m_axi_bready;
+
+  assign s_axil_awready = unit_s_axil_awready && port_enable;
+  assign s_axil_wready  = unit_s_axil_wready && port_enable;
+  assign s_axil_bvalid  = unit_s_axil_bvalid && port_enable;
+  assign s_axil_arready = unit_s_axil_arready && port_enable;
+  assign s_axil_rvalid  = unit_s_axil_rvalid && port_enable;
+  assign s_axi_awready  = unit_s_axi_awready && port_enable;
+  assign s_axi_wready   = unit_s_axi_wready && port_enable;
+  assign s_axi_bvalid   = unit_s_axi_bvalid && port_enable;
+  assign s_axi_arready  = unit_s_axi_arready && port_enable;
+  assign s_axi_rvalid   = unit_s_axi_rvalid && port_enable;
+  assign m_axi_awvalid  = unit_m_axi_awvalid && port_enable;
+  assign m_axi_wvalid   = unit_m_axi_wvalid && port_enable;
+  assign m_axi_bready   = unit_m_axi_bready && port_enable;
+
+  // ===========================================================================
   // Host interface
   // ===========================================================================
 
   kq_host_regs u_host_regs (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (unit_rst_n[ResetHostRegs]),
       .s_axil_awaddr (s_axil_awaddr),
       .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
+      .s_axil_awready(unit_s_axil_awready),
       .s_axil_wdata  (s_axil_wdata),
       .s_axil_wstrb  (s_axil_wstrb),
       .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
+      .s_axil_wready (unit_s_axil_wready),
       .s_axil_bresp  (s_axil_bresp),
-      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bvalid (unit_s_axil_bvalid),
       .s_axil_bready (s_axil_bready),
       .s_axil_araddr (s_axil_araddr),
       .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
+      .s_axil_arready(unit_s_axil_arready),
       .s_axil_rdata  (s_axil_rdata),
       .s_axil_rresp  (s_axil_rresp),
-      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rvalid (unit_s_axil_rvalid),
       .s_axil_rready (s_axil_rready),
       .bus           (host_bus),
       .err           (host_reg_err)
@@ -217,22 +277,22 @@ module kq_top
 
   kq_mem_port u_mem_port (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (unit_rst_n[ResetMemPort]),
       .s_axi_awid   (s_axi_awid),
       .s_axi_awaddr (s_axi_awaddr),
       .s_axi_awlen  (s_axi_awlen),
       .s_axi_awsize (s_axi_awsize),
       .s_axi_awburst(s_axi_awburst),
       .s_axi_awvalid(s_axi_awvalid),
-      .s_axi_awready(s_axi_awready),
+      .s_axi_awready(unit_s_axi_awready),
       .s_axi_wdata  (s_axi_wdata),
       .s_axi_wstrb  (s_axi_wstrb),
       .s_axi_wlast  (s_axi_wlast),
       .s_axi_wvalid (s_axi_wvalid),
-      .s_axi_wready (s_axi_wready),
+      .s_axi_wready (unit_s_axi_wready),
       .s_axi_bid    (s_axi_bid),
       .s_axi_bresp  (s_axi_bresp),
-      .s_axi_bvalid (s_axi_bvalid),
+      .s_axi_bvalid (unit_s_axi_bvalid),
       .s_axi_bready (s_axi_bready),
       .s_axi_arid   (s_axi_arid),
       .s_axi_araddr (s_axi_araddr),
@@ -240,12 +300,12 @@ module kq_top
       .s_axi_arsize (s_axi_arsize),
       .s_axi_arburst(s_axi_arburst),
       .s_axi_arvalid(s_axi_arvalid),
-      .s_axi_arready(s_axi_arready),
+      .s_axi_arready(unit_s_axi_arready),
       .s_axi_rid    (s_axi_rid),
       .s_axi_rdata  (s_axi_rdata),
       .s_axi_rresp  (s_axi_rresp),
       .s_axi_rlast  (s_axi_rlast),
-      .s_axi_rvalid (s_axi_rvalid),
+      .s_axi_rvalid (unit_s_axi_rvalid),
       .s_axi_rready (s_axi_rready),
       .prog         (prog_mem),
       .env          (env_mem_bus),
@@ -255,7 +315,7 @@ module kq_top
 
   kq_errlog u_errlog (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (unit_rst_n[ResetErrlog]),
       .now              (now),
       .channels         (channel_err),
       .timebase         (timebase_err),
@@ -280,7 +340,7 @@ module kq_top
 
   kq_timebase u_timebase (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (unit_rst_n[ResetTimebase]),
       .regs     (reg_bus[RegTimebase]),
       .starts   (start_bus),
       .run      (run_bus),
@@ -293,7 +353,7 @@ module kq_top
 
   kq_trigger u_trigger (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (unit_rst_n[ResetTrigger]),
       .trig_i(trig_i),
       .regs  (reg_bus[RegTrigger]),
       .trigs (trig_bus),
@@ -303,7 +363,7 @@ module kq_top
 
   kq_barrier u_barrier (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[ResetBarrier]),
       .bars (bar_bus)
   );
 
@@ -313,7 +373,7 @@ module kq_top
 
   kq_link u_link (
       .clk                   (clk),
-      .rst_n                 (rst_n),
+      .rst_n                 (unit_rst_n[ResetLink]),
       .link_up_tx_o          (link_up_tx_o),
       .link_up_rx_i          (link_up_rx_i),
       .link_up_rx_valid_i    (link_up_rx_valid_i),
@@ -341,7 +401,7 @@ module kq_top
 
   kq_env_host u_env_host (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (unit_rst_n[ResetEnvHost]),
       .prime (channel_prime),
       .run   (run_bus),
       .regs  (reg_bus[RegEnv]),
@@ -357,7 +417,7 @@ module kq_top
   for (genvar c = 0; c < NumChannels; c++) begin : g_channel
     kq_channel u_channel (
         .clk          (clk),
-        .rst_n        (rst_n),
+        .rst_n        (unit_rst_n[ResetChannel0+c]),
         .channel_index(ChannelIdWidth'(c)),
         .regs         (reg_bus[RegChannel0+c]),
         .prog_mem     (prog_mem[c]),
@@ -383,7 +443,7 @@ module kq_top
         .InputIndex(i)
     ) u_ro_demod (
         .clk            (clk),
-        .rst_n          (rst_n),
+        .rst_n          (unit_rst_n[ResetReadout0+i]),
         .adc_data       (adc_data_i[i]),
         .adc_oor        (adc_oor_i[i]),
         .nco_clear      (ro_clear[i]),
@@ -405,7 +465,7 @@ module kq_top
 
   kq_meas u_meas (
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n  (unit_rst_n[ResetMeas]),
       .regs   (reg_bus[RegMeas]),
       .rdo    (rdo_bus),
       .windows(window_bus),
@@ -416,7 +476,7 @@ module kq_top
 
   kq_stats u_stats (
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n  (unit_rst_n[ResetStats]),
       .outcome(outcome_bus),
       .windows(window_bus),
       .results(result_bus),
@@ -429,7 +489,7 @@ module kq_top
 
   kq_capture u_capture (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (unit_rst_n[ResetCapture]),
       .now              (now),
       .m_axi_awid       (m_axi_awid),
       .m_axi_awaddr     (m_axi_awaddr),
@@ -438,17 +498,17 @@ module kq_top
       .m_axi_awburst    (m_axi_awburst),
       .m_axi_awcache    (m_axi_awcache),
       .m_axi_awprot     (m_axi_awprot),
-      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awvalid    (unit_m_axi_awvalid),
       .m_axi_awready    (m_axi_awready),
       .m_axi_wdata      (m_axi_wdata),
       .m_axi_wstrb      (m_axi_wstrb),
       .m_axi_wlast      (m_axi_wlast),
-      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wvalid     (unit_m_axi_wvalid),
       .m_axi_wready     (m_axi_wready),
       .m_axi_bid        (m_axi_bid),
       .m_axi_bresp      (m_axi_bresp),
       .m_axi_bvalid     (m_axi_bvalid),
-      .m_axi_bready     (m_axi_bready),
+      .m_axi_bready     (unit_m_axi_bready),
       .capture_valid    (capture_valid),
       .capture_last     (capture_last),
       .capture_index    (capture_index),
