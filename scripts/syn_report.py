@@ -196,6 +196,8 @@ def main():
                                      "boundary_out.rpt")
             incoming = parse_summary(read_text(args.timing / "boundary_in.rpt"),
                                      "boundary_in.rpt")
+            reset = parse_summary(read_text(args.timing / "reset_pin.rpt"), "reset_pin.rpt")
+            reset += parse_summary(read_text(args.timing / "reset_tree.rpt"), "reset_tree.rpt")
         else:
             units = parse_stat(read_text(args.stat), lambda m: m == "kq_channel_syn")
     except ReportError as error:
@@ -214,6 +216,9 @@ def main():
             print(f"FAIL synth report: {error}")
             return 1
         print(f"\nWorst boundary slack {boundary:.1f} ps")
+        worst_reset = min(reset, key=lambda path: path["slack"])
+        print(f"Worst slack of the reset tree, {len(reset)} endpoints from the pin and the tree's "
+              f"flops: {worst_reset['slack']:.1f} ps ({worst_reset['start']} -> {worst_reset['end']})")
 
     if unconstrained:
         count = sum(1 for line in unconstrained.splitlines() if "/" in line)

@@ -14,12 +14,15 @@ read_verilog $::env(KQ_NETLIST)
 link_design $::env(KQ_DESIGN)
 read_sdc $::env(KQ_SDC)
 
-# The leaf nets of the reset tree have no buffer tree before placement, so the
-# paths from the leaf flops into the units are left out here. Make pnr times
-# each of them from the unit's rst_n port, whose budget covers the leaf flop.
+# A reset net has no buffer tree before placement. In the full design the leaf
+# nets of the reset tree are left out here, and in a unit built alone its
+# rst_n port is. Make pnr times both from the unit's rst_n port, whose budget
+# covers the leaf flop in front of it.
 set reset_leaves [get_pins -quiet u_reset_tree/leaf_rst_n*]
 if {[llength $reset_leaves] > 0} {
   set_false_path -through $reset_leaves
+} else {
+  set_false_path -from [get_ports rst_n]
 }
 
 # =============================================================================
@@ -70,4 +73,16 @@ if {[llength $channel_out] > 0} {
     -group_path_count 10000000 -endpoint_path_count 1 -digits 1 > $reports/boundary_out.rpt
   report_checks -path_delay max -format summary -through $channel_in \
     -group_path_count 10000000 -endpoint_path_count 1 -digits 1 > $reports/boundary_in.rpt
+}
+
+# =============================================================================
+# Reset tree
+# =============================================================================
+
+# Paths from the pin and from the tree's own flops, one line per endpoint
+if {[llength $reset_leaves] > 0} {
+  report_checks -path_delay max -format summary -from [get_ports rst_n] \
+    -group_path_count 10000 -endpoint_path_count 1 -digits 1 > $reports/reset_pin.rpt
+  report_checks -path_delay max -format summary -from [get_cells u_reset_tree/*] \
+    -group_path_count 10000 -endpoint_path_count 1 -digits 1 > $reports/reset_tree.rpt
 }
