@@ -12,7 +12,7 @@ root=$(pwd)
 
 bench=(dv/chain/kq_link_wire.cpp dv/chain/kq_chain.cpp dv/chain/kq_chain_tests.cpp
   dv/harness/kq_regmap.cpp dv/model/kq_isa.cpp)
-headers=(dv/chain/*.h dv/harness/kq_regmap.h dv/model/kq_isa.h)
+headers=(dv/chain/*.h dv/harness/kq_regmap.h dv/model/kq_isa.h sw/kq_regs.h)
 wrapper=dv/chain/kq_chain_top.sv
 
 fail() {
@@ -61,7 +61,7 @@ flock 9
 # Three chips make a large model, so the build uses two jobs and -O1.
 flags=(--cc --exe --build -O2 --assert --x-assign unique --x-initial unique
   -Wno-fatal -Wno-lint -Wno-style --top-module kq_chain_top
-  -CFLAGS "-std=c++17 -I$root/dv/chain -I$root/dv/model -I$root/dv/harness"
+  -CFLAGS "-std=c++17 -I$root/dv/chain -I$root/dv/model -I$root/dv/harness -I$root/sw"
   -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1"
   --Mdir "$out/obj" -o "$out/kq_chain" -j "${KQ_CHAIN_JOBS:-4}")
 

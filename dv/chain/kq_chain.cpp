@@ -7,6 +7,7 @@
 #include <cstdio>
 
 #include "Vkq_chain_top.h"
+#include "kq_regs.h"
 #include "verilated.h"
 
 namespace kq {
@@ -15,6 +16,10 @@ namespace {
 
 constexpr uint64_t HandshakeLimit = 5000;
 constexpr int FailureLimit = 20;
+
+// The AXI handshakes of a chip are held low while rst_n is low in this
+// cycle or in one of the KQ_L_RESET cycles before.
+constexpr uint32_t ClosedMask = (uint32_t{2} << KQ_L_RESET) - 1;
 
 // ===========================================================================
 // Bit fields of the packed per-chip ports
@@ -125,6 +130,7 @@ void Chain::step() {
     } else {
       rst_n_ |= 1u << chip;
     }
+    low_history_[chip] = (low_history_[chip] << 1) | (((rst_n_ >> chip) & 1) ? 0u : 1u);
     drive_host(chip);
     put_bits(top.trig_i, 4 * chip, 4, trig_[chip]);
   }
@@ -139,6 +145,7 @@ void Chain::step() {
     const uint16_t up_tx = static_cast<uint16_t>(get_bits(top.link_up_tx_o, 16 * chip, 16));
     if (chip < NumChips - 1) down_[chip].send(cycle_, down_tx_[chip]);
     if (chip > 0) up_[chip - 1].send(cycle_, up_tx);
+    check_handshakes(chip);
     observe_host(chip);
   }
   if (monitor) monitor();
@@ -165,6 +172,32 @@ bool Chain::run_until(const std::function<bool()>& done, uint64_t limit) {
 // ===========================================================================
 // Host drivers
 // ===========================================================================
+
+void Chain::check_handshakes(int chip) {
+  const Vkq_chain_top& top = *top_;
+  const std::string name = "chip " + std::to_string(chip);
+  if ((low_history_[chip] & ClosedMask) == 0) {
+    if (!get_bits(top.m_axi_bready, chip, 1)) {
+      fail(name + ": capture master BREADY is low outside reset");
+    }
+    return;
+  }
+  const std::pair<const char*, uint64_t> handshakes[] = {
+      {"s_axil_awready", get_bits(top.s_axil_awready, chip, 1)},
+      {"s_axil_wready", get_bits(top.s_axil_wready, chip, 1)},
+      {"s_axil_bvalid", get_bits(top.s_axil_bvalid, chip, 1)},
+      {"s_axil_arready", get_bits(top.s_axil_arready, chip, 1)},
+      {"s_axil_rvalid", get_bits(top.s_axil_rvalid, chip, 1)},
+      {"s_axi_awready", get_bits(top.s_axi_awready, chip, 1)},
+      {"s_axi_wready", get_bits(top.s_axi_wready, chip, 1)},
+      {"s_axi_bvalid", get_bits(top.s_axi_bvalid, chip, 1)},
+      {"m_axi_bready", get_bits(top.m_axi_bready, chip, 1)}};
+  std::string high;
+  for (const auto& [signal, value] : handshakes) {
+    if (value) high += std::string(" ") + signal;
+  }
+  if (!high.empty()) fail(name + ": high in reset:" + high);
+}
 
 void Chain::drive_host(int chip) {
   Vkq_chain_top& top = *top_;

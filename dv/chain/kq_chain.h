@@ -119,6 +119,7 @@ class Chain {
   std::mt19937_64 rng;
 
  private:
+  void check_handshakes(int chip);
   void drive_host(int chip);
   void observe_host(int chip);
 
@@ -130,6 +131,7 @@ class Chain {
   uint16_t down_tx_[NumChips] = {};
   unsigned rst_n_ = 0;
   int reset_left_[NumChips] = {};
+  uint32_t low_history_[NumChips] = {};  // bit k: rst_n was low k cycles ago
   unsigned trig_[NumChips] = {};
   LinkWire down_[NumHops];
   LinkWire up_[NumHops];

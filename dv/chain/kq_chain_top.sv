@@ -40,6 +40,9 @@ module kq_chain_top
     output logic [NumChips-1:0][               1:0] s_axi_bresp,
     output logic [NumChips-1:0]                     s_axi_bvalid,
 
+    // capture master, response ready only
+    output logic [NumChips-1:0] m_axi_bready,
+
     // links
     output logic [NumChips-1:0][     LinkWordWidth-1:0] link_up_tx_o,
     input  logic [NumChips-1:0][     LinkWordWidth-1:0] link_up_rx_i,
@@ -79,7 +82,6 @@ module kq_chain_top
     logic [CapDataWidth/8-1:0] cap_wstrb_unused;
     logic cap_wlast_unused;
     logic cap_wvalid_unused;
-    logic cap_bready_unused;
 
     assign adc_idle = '0;
 
@@ -149,7 +151,7 @@ module kq_chain_top
         .m_axi_bid             ('0),
         .m_axi_bresp           (2'd0),
         .m_axi_bvalid          (1'b0),
-        .m_axi_bready          (cap_bready_unused),
+        .m_axi_bready          (m_axi_bready[chip]),
         .dac_i_o               (dac_i_o[chip]),
         .dac_q_o               (dac_q_o[chip]),
         .adc_data_i            (adc_idle),

@@ -8,6 +8,7 @@ import re
 import sys
 from pathlib import Path
 
+REGS = Path(__file__).resolve().parents[2] / "sw" / "kq_regs.h"
 MODULE_RE = re.compile(r"^module\s+(\\\S+|\w+)\s*\(", re.M)
 PORT_RE = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s*)?(\\\S+|\w+)\s*;", re.M)
 
@@ -18,6 +19,13 @@ def signal(name):
 
 def pin(name):
     return name + " " if name.startswith("\\") else name
+
+
+def reset_latency():
+    match = re.search(r"^#define\s+KQ_L_RESET\s+(\d+)u?\b", REGS.read_text(), re.M)
+    if match is None:
+        raise SystemExit(f"FAIL gate: KQ_L_RESET not found in {REGS}")
+    return int(match.group(1))
 
 
 def ports_of(netlist, top):
@@ -141,6 +149,11 @@ def main():
     parser.add_argument("--reset-cycles", type=int, default=8)
     parser.add_argument("--check-cycles", type=int, default=32)
     args = parser.parse_args()
+    # The units see rst_n L_RESET cycles late, so a shorter reset leaves
+    # them unknown in the first checked cycles.
+    if args.reset_cycles <= reset_latency():
+        raise SystemExit(f"FAIL gate: --reset-cycles {args.reset_cycles} does not cover "
+                         f"L_RESET of {reset_latency()} cycles")
     ports = ports_of(args.netlist, args.top)
     args.target.write_text(testbench(args.top, ports, args.reset_cycles, args.check_cycles))
     print(f"reset testbench for {args.top}: {len(ports)} ports")

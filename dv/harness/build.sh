@@ -17,7 +17,7 @@ bench=(dv/harness/kq_bench.cpp dv/harness/kq_axi.cpp dv/harness/kq_loader.cpp
   dv/harness/kq_script.cpp dv/harness/kq_random.cpp dv/harness/kq_latency.cpp
   dv/harness/kq_cover.cpp dv/harness/kq_harness.cpp dv/harness/kq_axi_slave.cpp
   dv/harness/kq_regmap.cpp dv/harness/kq_link_peer.cpp dv/harness/kq_random_link.cpp)
-headers=(dv/model/*.h dv/harness/*.h)
+headers=(dv/model/*.h dv/harness/*.h sw/kq_regs.h)
 
 fail() {
   echo "FAIL harness build: $1"
@@ -63,7 +63,7 @@ flock 9
 
 if [ "${1:-}" = "--loopback" ]; then
   command -v g++ >/dev/null || fail "g++ is not on PATH"
-  if ! g++ -std=c++17 -O2 -Idv/model -Idv/harness "${model[@]}" "${bench[@]}" \
+  if ! g++ -std=c++17 -O2 -Idv/model -Idv/harness -Isw "${model[@]}" "${bench[@]}" \
     dv/harness/kq_dut_loopback.cpp -o "$out/kq_harness_loopback" >"$out/loopback.log" 2>&1; then
     tail -n 40 "$out/loopback.log"
     fail "loopback compile"
@@ -84,7 +84,7 @@ command -v verilator >/dev/null || fail "verilator is not on PATH"
 # default -Os and costs less in run time than a CI run saves.
 flags=(--cc --exe --build -O2 --assert --x-assign unique --x-initial unique
   -Wno-fatal -Wno-lint -Wno-style --top-module kq_top
-  -CFLAGS "-std=c++17 -I$root/dv/model -I$root/dv/harness"
+  -CFLAGS "-std=c++17 -I$root/dv/model -I$root/dv/harness -I$root/sw"
   -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1"
   --Mdir "$out/obj" -o "$out/kq_harness" -j "$(nproc)")
 if [ -n "${KQ_COVERAGE_DIR:-}" ]; then

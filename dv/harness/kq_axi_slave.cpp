@@ -63,6 +63,16 @@ void AxiSlave::drive(Inputs* in) {
   in->cap_bresp = bresp_;
 }
 
+// AWREADY, WREADY and a write response all high, the response for the
+// oldest burst of the dropped ones, so that any handshake would complete.
+void AxiSlave::offer(Inputs* in) const {
+  in->cap_awready = true;
+  in->cap_wready = true;
+  in->cap_bvalid = true;
+  in->cap_bid = offer_bid_;
+  in->cap_bresp = RespOkay;
+}
+
 // =============================================================================
 // Handshakes and checks
 // =============================================================================
@@ -180,6 +190,7 @@ void AxiSlave::observe(const Inputs& in, const Outputs& out) {
 }
 
 void AxiSlave::drop() {
+  if (!bursts_.empty()) offer_bid_ = bursts_.front().id;
   bursts_.clear();
   early_.clear();
   bvalid_ = false;

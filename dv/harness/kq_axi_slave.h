@@ -20,6 +20,7 @@ class AxiSlave {
   explicit AxiSlave(Bench* bench) : bench_(bench) {}
 
   void drive(Inputs* in);
+  void offer(Inputs* in) const;
   void observe(const Inputs& in, const Outputs& out);
   void drop();
 
@@ -66,6 +67,7 @@ class AxiSlave {
   bool bvalid_ = false;
   unsigned bid_ = 0;
   unsigned bresp_ = 0;
+  unsigned offer_bid_ = 0;
   bool aw_waiting_ = false;
   bool w_waiting_ = false;
   Outputs held_;

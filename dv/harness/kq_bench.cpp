@@ -19,7 +19,7 @@ constexpr size_t SampleRing = 4096;
 constexpr int IrqSlack = 4;
 constexpr int InitialReset = 8;
 constexpr uint64_t DacReportLimit = 5;
-constexpr uint64_t CaptureReadyDelay = 8;
+constexpr uint32_t OfferData = 0xffffffffu;
 
 }  // namespace
 
@@ -41,6 +41,7 @@ Bench::~Bench() = default;
 void Bench::step() {
   Inputs& in = in_;
   in.rst_n = reset_left_ == 0;
+  low_history_ = (low_history_ << 1) | (in.rst_n ? 0u : 1u);
 
   // rst_n in mid-traffic
   if (!in.rst_n && seen_reset_edge_ && rst_n_before_) {
@@ -88,6 +89,7 @@ void Bench::step() {
   if (!in.rst_n) {
     for (int port = 0; port < NumLinkPorts; ++port) in.link_rx_valid[port] = false;
   }
+  if (offer_in_reset && !in.rst_n) offer_handshakes(&in);
 
   dut_->set(in);
   Outputs out;
@@ -110,12 +112,10 @@ void Bench::step() {
   for (int port = 0; port < NumLinkPorts; ++port) {
     model.link_input(port, in.link_rx[port], in.link_rx_valid[port], in.link_rx_latency[port]);
   }
-  model.end_cycle(in.rst_n, trig);
-  ++cycles_since_reset_;
-  if (!in.rst_n) {
-    --reset_left_;
+  model.end_cycle(!units_in_reset(), trig);
+  if (!in.rst_n) --reset_left_;
+  if (units_in_reset()) {
     seen_reset_edge_ = true;
-    cycles_since_reset_ = 0;
     pulses_.clear();
   }
   model.begin_cycle();
@@ -187,6 +187,30 @@ void Bench::trigger_level(int trigger, bool level) {
   }
 }
 
+// Every VALID and READY input is high, as from neighbours whose own reset
+// comes later, so any handshake output that is not held low takes a transfer.
+void Bench::offer_handshakes(Inputs* in) const {
+  in->axil_awaddr = RegGlobalBase + RegScratch;
+  in->axil_wdata = OfferData;
+  in->axil_wstrb = 0xf;
+  in->axil_araddr = RegGlobalBase;
+  in->axil_awvalid = in->axil_wvalid = in->axil_arvalid = true;
+  in->axil_bready = in->axil_rready = true;
+
+  in->axi_awid = in->axi_arid = 0;
+  in->axi_awaddr = in->axi_araddr = 0;
+  in->axi_awlen = in->axi_arlen = 0;
+  in->axi_awsize = in->axi_arsize = 3;
+  in->axi_awburst = in->axi_arburst = BurstIncr;
+  in->axi_wdata = (uint64_t{OfferData} << 32) | OfferData;
+  in->axi_wstrb = 0xff;
+  in->axi_wlast = true;
+  in->axi_awvalid = in->axi_wvalid = in->axi_arvalid = true;
+  in->axi_bready = in->axi_rready = true;
+
+  capture.offer(in);
+}
+
 void Bench::drive_adc(Inputs* in) {
   // Inputs without a trace keep the draw order of the earlier testbench, so
   // older tests see the same stimulus.
@@ -241,7 +265,47 @@ bool Bench::dut_sample(int channel, uint64_t sample, int16_t* i, int16_t* q) con
 // Checks
 // =============================================================================
 
+// The AXI readies and valids are low from the first cycle in which rst_n is
+// low until the units leave reset, and BREADY is high in every other cycle.
+void Bench::check_handshakes(const Inputs& in, const Outputs& out) {
+  if (!ports_closed()) {
+    if (!out.cap_bready) fail("capture master BREADY is low outside reset");
+    return;
+  }
+  struct Handshake {
+    const char* name;
+    bool output;
+    bool input;
+  };
+  const Handshake handshakes[] = {
+      {"s_axil_awready", out.axil_awready, in.axil_awvalid},
+      {"s_axil_wready", out.axil_wready, in.axil_wvalid},
+      {"s_axil_bvalid", out.axil_bvalid, in.axil_bready},
+      {"s_axil_arready", out.axil_arready, in.axil_arvalid},
+      {"s_axil_rvalid", out.axil_rvalid, in.axil_rready},
+      {"s_axi_awready", out.axi_awready, in.axi_awvalid},
+      {"s_axi_wready", out.axi_wready, in.axi_wvalid},
+      {"s_axi_bvalid", out.axi_bvalid, in.axi_bready},
+      {"s_axi_arready", out.axi_arready, in.axi_arvalid},
+      {"s_axi_rvalid", out.axi_rvalid, in.axi_rready},
+      {"m_axi_awvalid", out.cap_awvalid, in.cap_awready},
+      {"m_axi_wvalid", out.cap_wvalid, in.cap_wready},
+      {"m_axi_bready", out.cap_bready, in.cap_bvalid}};
+  std::string high;
+  for (const Handshake& handshake : handshakes) {
+    if (!handshake.output) continue;
+    high += std::string(" ") + handshake.name;
+    if (handshake.input) high += " (transfer taken)";
+  }
+  if (high.empty()) return;
+  std::string levels;
+  for (int back = LReset; back >= 0; --back) levels += ((low_history_ >> back) & 1) ? '0' : '1';
+  fail("high in reset:" + high + ", rst_n " + levels + " in cycles t - " + std::to_string(LReset) +
+       " to t");
+}
+
 void Bench::check_outputs(const Inputs& in, const Outputs& out) {
+  check_handshakes(in, out);
   if (!seen_reset_edge_) return;
   const uint64_t here = cycle();
 
@@ -292,27 +356,6 @@ void Bench::check_outputs(const Inputs& in, const Outputs& out) {
   if (!irq_ok) {
     fail(std::string("irq_o is ") + (out.irq ? "1" : "0") + " but the model's causes give " +
          (model.irq() ? "1" : "0") + " for the last " + std::to_string(IrqSlack + 1) + " cycles");
-  }
-
-  // handshake outputs while rst_n is low
-  if (model.in_reset() && !in.rst_n) {
-    const std::pair<const char*, bool> handshakes[] = {
-        {"s_axil_awready", out.axil_awready}, {"s_axil_wready", out.axil_wready},
-        {"s_axil_bvalid", out.axil_bvalid},   {"s_axil_arready", out.axil_arready},
-        {"s_axil_rvalid", out.axil_rvalid},   {"s_axi_awready", out.axi_awready},
-        {"s_axi_wready", out.axi_wready},     {"s_axi_bvalid", out.axi_bvalid},
-        {"s_axi_arready", out.axi_arready},   {"s_axi_rvalid", out.axi_rvalid},
-        {"m_axi_awvalid", out.cap_awvalid},   {"m_axi_wvalid", out.cap_wvalid},
-        {"m_axi_bready", out.cap_bready && check_capture_ready}};
-    std::string high;
-    for (const auto& [name, value] : handshakes) {
-      if (value) high += std::string(" ") + name;
-    }
-    if (!high.empty()) fail("high in reset:" + high);
-  }
-  // How soon BREADY rises after reset is not specified.
-  if (check_capture_ready && cycles_since_reset_ >= CaptureReadyDelay && !out.cap_bready) {
-    fail("capture master BREADY is low");
   }
 }
 

@@ -210,10 +210,11 @@ class Bench {
   BenchOptions options;
   bool gaps = false;
   bool backpressure = false;
-  bool check_capture_ready = false;
+  bool offer_in_reset = false;  // every VALID and READY input high while rst_n is low
   uint64_t cycle() const { return model.cycle(); }
   uint64_t now() const { return model.time_base(); }
-  bool in_reset() const { return reset_left_ > 0 || model.in_reset(); }
+  bool ports_closed() const { return (low_history_ & ClosedMask) != 0; }
+  bool units_in_reset() const { return ((low_history_ >> LReset) & 1) != 0; }
   bool chance(unsigned percent) { return rng() % 100 < percent; }
   std::deque<ShotRecord> shots;  // model results not yet claimed by the test
   uint64_t pulses_checked = 0;
@@ -234,7 +235,11 @@ class Bench {
     uint64_t to;
   };
 
+  static constexpr uint32_t ClosedMask = (uint32_t{2} << LReset) - 1;
+
   void drive_adc(Inputs* in);
+  void offer_handshakes(Inputs* in) const;
+  void check_handshakes(const Inputs& in, const Outputs& out);
   void check_outputs(const Inputs& in, const Outputs& out);
   void check_pulses();
   void write_capture();
@@ -242,9 +247,9 @@ class Bench {
   std::unique_ptr<Dut> dut_;
   Inputs in_;
   int reset_left_ = 0;
+  uint32_t low_history_ = 0;  // bit k: rst_n was low k cycles ago
   bool seen_reset_edge_ = false;
   bool rst_n_before_ = false;
-  uint64_t cycles_since_reset_ = 0;
   unsigned trig_levels_ = 0;
   std::vector<TriggerPulse> trigger_pulses_;
   std::deque<bool> irq_history_;

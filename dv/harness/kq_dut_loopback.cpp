@@ -29,7 +29,8 @@ class LoopbackDut : public Dut {
   void set(const Inputs& in) override {
     in_ = in;
     Outputs& out = out_;
-    const bool live = !model_.in_reset();
+    const uint32_t low = (low_history_ << 1) | (in.rst_n ? 0u : 1u);
+    const bool live = (low & ClosedMask) == 0;
 
     // AXI4-Lite, one access at a time, write first
     out.axil_awready = out.axil_wready = out.axil_arready = false;
@@ -133,8 +134,10 @@ class LoopbackDut : public Dut {
     for (int port = 0; port < NumLinkPorts; ++port) {
       model_.link_input(port, in.link_rx[port], in.link_rx_valid[port], in.link_rx_latency[port]);
     }
-    model_.end_cycle(in.rst_n, in.trig);
-    if (!in.rst_n) {
+    low_history_ = (low_history_ << 1) | (in.rst_n ? 0u : 1u);
+    const bool unit_reset = ((low_history_ >> LReset) & 1) != 0;
+    model_.end_cycle(!unit_reset, in.trig);
+    if (unit_reset) {
       lite_state_ = LiteIdle;
       writes_.clear();
       reads_.clear();
@@ -194,7 +197,10 @@ class LoopbackDut : public Dut {
     return nullptr;
   }
 
+  static constexpr uint32_t ClosedMask = (uint32_t{2} << LReset) - 1;
+
   Model model_;
+  uint32_t low_history_ = 0;  // bit k: rst_n was low k cycles ago
   Inputs in_;
   Outputs out_;
   LiteState lite_state_ = LiteIdle;

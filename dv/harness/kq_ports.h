@@ -9,8 +9,12 @@
 #include <string>
 
 #include "kq_isa.h"
+#include "kq_regs.h"
 
 namespace kq {
+
+// cycles from rst_n at the pin to the reset of the units
+constexpr int LReset = KQ_L_RESET;
 
 struct Inputs {
   bool rst_n = false;

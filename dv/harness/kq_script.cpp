@@ -1299,14 +1299,23 @@ void Runner::command(const Line& line, size_t* index, const std::vector<Line>& l
   } else if (verb == "limit") {
     bench_->options.limit = static_cast<uint64_t>(value(line.words.at(1)));
   } else if (verb == "config") {
-    allow(line, {"gaps", "backpressure", "capture_ready"});
+    allow(line, {"gaps", "backpressure"});
     bench_->gaps = key(line, "gaps", bench_->gaps) != 0;
     bench_->backpressure = key(line, "backpressure", bench_->backpressure) != 0;
-    bench_->check_capture_ready = key(line, "capture_ready", bench_->check_capture_ready) != 0;
   } else if (verb == "reset") {
-    allow(line, {"cycles", "tail"});
-    bench_->reset(static_cast<int>(key(line, "cycles", 8)));
-    bench_->run(static_cast<uint64_t>(key(line, "cycles", 8) + key(line, "tail", 1)));
+    // The units follow rst_n LReset cycles late, so tail counts from the
+    // first cycle in which they are out of reset.
+    allow(line, {"cycles", "tail", "offer"});
+    const int64_t cycles = key(line, "cycles", 8);
+    const int64_t tail = key(line, "tail", 1);
+    if (cycles < 1 || tail < 0) {
+      error("reset takes cycles of at least 1 and a tail of at least 0");
+      return;
+    }
+    bench_->offer_in_reset = key(line, "offer", 0) != 0;
+    bench_->reset(static_cast<int>(cycles));
+    bench_->run(static_cast<uint64_t>(cycles + LReset + tail));
+    bench_->offer_in_reset = false;
   } else if (verb == "wait") {
     bench_->run(static_cast<uint64_t>(value(line.words.at(1))));
   } else if (verb == "until") {
