@@ -75,6 +75,9 @@ Chain::Chain(uint64_t seed, const RegisterMap* regs, int argc, char** argv) : re
   context_->randReset(2);
   context_->randSeed(static_cast<int>(seed & 0x7fffffff));
   context_->fatalOnError(false);
+  // The reset trees start from random values, so the bound checkers are held
+  // off until the pins' reset has reached every unit.
+  context_->assertOn(false);
   top_ = std::make_unique<Vkq_chain_top>(context_.get(), "kq_chain_top");
   top_->clk = 0;
   top_->rst_n = 0;
@@ -154,6 +157,7 @@ void Chain::step() {
   top.eval();
   context_->timeInc(1);
   ++cycle_;
+  if (cycle_ == KQ_L_RESET + 1) context_->assertOn(true);
   if (context_->gotError()) fail("simulation error or assertion failure (see message above)");
 }
 

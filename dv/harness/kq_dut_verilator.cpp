@@ -25,6 +25,10 @@ class VerilatorDut : public Dut {
     context_->randSeed(static_cast<int>(seed & 0x7fffffff));
     // Assertion failures are reported by the bench with their cycle.
     context_->fatalOnError(false);
+    // The reset tree starts from random values, so the units may run on random
+    // state until the pin's reset reaches them. The bound checkers are held off
+    // until then.
+    context_->assertOn(false);
     top_ = std::make_unique<Vkq_top>(context_.get(), "kq_top");
     top_->clk = 0;
     top_->rst_n = 0;
@@ -166,6 +170,7 @@ class VerilatorDut : public Dut {
     top_->clk = 1;
     top_->eval();
     context_->timeInc(1);
+    if (++edges_ == LReset + 1) context_->assertOn(true);
   }
 
   std::string error() override {
@@ -177,6 +182,7 @@ class VerilatorDut : public Dut {
 
  private:
   uint64_t seed_;
+  uint64_t edges_ = 0;
   bool link_missing_ = false;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vkq_top> top_;

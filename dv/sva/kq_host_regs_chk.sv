@@ -66,18 +66,27 @@ module kq_host_regs_chk
   // Channel handshakes
   // ===========================================================================
 
+  // A master drops its valids in the first cycle of its reset, which reaches
+  // this unit L_RESET cycles later. A drop is therefore judged that many
+  // cycles on, and the unit's own reset by then excuses it.
+  localparam int ResetDelay = 2;
+
   a_aw_hold :
-  assert property (s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(s_axil_awaddr))
+  assert property (s_axil_awvalid && !s_axil_awready ##1 !(s_axil_awvalid && $stable(
+      s_axil_awaddr
+  )) |-> ##ResetDelay 1'b0)
   else $error("kq_host_regs_chk: AW dropped or changed before AWREADY");
 
   a_w_hold :
-  assert property (s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
+  assert property (s_axil_wvalid && !s_axil_wready ##1 !(s_axil_wvalid && $stable(
       {s_axil_wdata, s_axil_wstrb}
-  ))
+  )) |-> ##ResetDelay 1'b0)
   else $error("kq_host_regs_chk: W dropped or changed before WREADY");
 
   a_ar_hold :
-  assert property (s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(s_axil_araddr))
+  assert property (s_axil_arvalid && !s_axil_arready ##1 !(s_axil_arvalid && $stable(
+      s_axil_araddr
+  )) |-> ##ResetDelay 1'b0)
   else $error("kq_host_regs_chk: AR dropped or changed before ARREADY");
 
   a_b_hold :
