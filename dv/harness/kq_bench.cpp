@@ -19,7 +19,6 @@ constexpr size_t SampleRing = 4096;
 constexpr int IrqSlack = 4;
 constexpr int InitialReset = 8;
 constexpr uint64_t DacReportLimit = 5;
-constexpr uint64_t CaptureReadyDelay = 8;
 
 }  // namespace
 
@@ -111,11 +110,9 @@ void Bench::step() {
     model.link_input(port, in.link_rx[port], in.link_rx_valid[port], in.link_rx_latency[port]);
   }
   model.end_cycle(in.rst_n, trig);
-  ++cycles_since_reset_;
   if (!in.rst_n) {
     --reset_left_;
     seen_reset_edge_ = true;
-    cycles_since_reset_ = 0;
     pulses_.clear();
   }
   model.begin_cycle();
@@ -294,8 +291,8 @@ void Bench::check_outputs(const Inputs& in, const Outputs& out) {
          (model.irq() ? "1" : "0") + " for the last " + std::to_string(IrqSlack + 1) + " cycles");
   }
 
-  // handshake outputs while rst_n is low
-  if (model.in_reset() && !in.rst_n) {
+  // handshake outputs while rst_n is low, its first cycle included
+  if (!in.rst_n) {
     const std::pair<const char*, bool> handshakes[] = {
         {"s_axil_awready", out.axil_awready}, {"s_axil_wready", out.axil_wready},
         {"s_axil_bvalid", out.axil_bvalid},   {"s_axil_arready", out.axil_arready},
@@ -303,19 +300,14 @@ void Bench::check_outputs(const Inputs& in, const Outputs& out) {
         {"s_axi_wready", out.axi_wready},     {"s_axi_bvalid", out.axi_bvalid},
         {"s_axi_arready", out.axi_arready},   {"s_axi_rvalid", out.axi_rvalid},
         {"m_axi_awvalid", out.cap_awvalid},   {"m_axi_wvalid", out.cap_wvalid},
-        {"m_axi_bready", out.cap_bready && check_capture_ready}};
+        {"m_axi_bready", out.cap_bready}};
     std::string high;
     for (const auto& [name, value] : handshakes) {
       if (value) high += std::string(" ") + name;
     }
     if (!high.empty()) fail("high in reset:" + high);
-  }
-  // How soon BREADY rises after reset is not specified. The count of cycles
-  // since reset is cleared only at the end of the first cycle with rst_n low,
-  // so that cycle is left out here.
-  if (check_capture_ready && in.rst_n && cycles_since_reset_ >= CaptureReadyDelay &&
-      !out.cap_bready) {
-    fail("capture master BREADY is low");
+  } else if (!out.cap_bready) {
+    fail("capture master BREADY is low outside reset");
   }
 }
 

@@ -210,7 +210,6 @@ class Bench {
   BenchOptions options;
   bool gaps = false;
   bool backpressure = false;
-  bool check_capture_ready = false;
   uint64_t cycle() const { return model.cycle(); }
   uint64_t now() const { return model.time_base(); }
   bool in_reset() const { return reset_left_ > 0 || model.in_reset(); }
@@ -244,7 +243,6 @@ class Bench {
   int reset_left_ = 0;
   bool seen_reset_edge_ = false;
   bool rst_n_before_ = false;
-  uint64_t cycles_since_reset_ = 0;
   unsigned trig_levels_ = 0;
   std::vector<TriggerPulse> trigger_pulses_;
   std::deque<bool> irq_history_;

@@ -1332,10 +1332,9 @@ void Runner::command(const Line& line, size_t* index, const std::vector<Line>& l
   } else if (verb == "limit") {
     bench_->options.limit = static_cast<uint64_t>(value(line.words.at(1)));
   } else if (verb == "config") {
-    allow(line, {"gaps", "backpressure", "capture_ready"});
+    allow(line, {"gaps", "backpressure"});
     bench_->gaps = key(line, "gaps", bench_->gaps) != 0;
     bench_->backpressure = key(line, "backpressure", bench_->backpressure) != 0;
-    bench_->check_capture_ready = key(line, "capture_ready", bench_->check_capture_ready) != 0;
   } else if (verb == "reset") {
     allow(line, {"cycles", "tail"});
     bench_->reset(static_cast<int>(key(line, "cycles", 8)));
