@@ -14,8 +14,9 @@ read_verilog $::env(KQ_NETLIST)
 link_design $::env(KQ_DESIGN)
 read_sdc $::env(KQ_SDC)
 
-# The reset net has no buffer tree before placement, so its paths are left out
-# here and are timed once the tree is built.
+# The reset net has no buffer tree before placement, so its paths are left
+# out. The layout of each unit times its own reset net from its rst_n port,
+# and the distribution above the units is timed by no run.
 set_false_path -from [get_ports rst_n]
 
 # =============================================================================

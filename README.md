@@ -427,3 +427,35 @@ testbench passes on the RTL under Verilator.
 * The master counts a TRIGGER frame in its DOWN queue until the frame's last
   word has left the port, so a trigger can be refused while the port has
   already freed the frame's slot (specification section 12.6).
+* `rst_n` goes from the `kq_top` pin straight to the synchronous reset of
+  every unit and to the AND gates of the AXI readies and valids. No run times
+  that distribution: the timing of the linked netlist in `make synth` leaves
+  every path from `rst_n` out as a false path, because the net has no buffer
+  tree before placement, so its figures cover the other paths only. Each
+  layout of `make pnr` times a unit's own reset net from its `rst_n` port with
+  the budget of every other input. A registered distribution (a flop at the
+  pin and one per unit) was tried and not taken in: it lets a unit run for two
+  cycles after a master in reset has dropped its valids, and the AXI4-Lite
+  port takes a write handshake from its own ready flop without checking that
+  the valids are still high.
+* A LOG_DROPS read that samples in cycle *t* + 2, after an event of cycle *t*
+  that finds its lane full, returns the count without that drop, and the drop
+  shows from *t* + 3 (`top_log_drops_cycle`, a known entry).
+* `top_random_link` seeds 9 and 15, outside the test list, fail on the RTL
+  before and after the link changes of this release: seed 9 like
+  `top_link_trigger_lost`, seed 15 with SYNC_BROKEN records in another order
+  than the model's. A chip that is made a follower and then a master again
+  without locking numbers its triggers on from a stale expected number, which
+  the link unit testbench shows as a LINK_GAP on the next chip and which no
+  top-level test compares.
+* An RPTR write that lands among records admitted in the two cycles before it
+  can make the capture engine see no room for one cycle where section 9.4.2
+  counts room, so a record can be dropped in a host race. A SIZE write while
+  the ring holds records is not specified, and the bound checker of the ring
+  room can fail in the two cycles after it. Neither case is tested.
+* The error log proof counts records and drops only. The rule that a waiting
+  record moves in the cycle of a pop is checked by the bound checker and the
+  tests. The memory port proofs never reset the port in mid-run.
+* The `eqy` proof of the waived mutant `env_01` took 935 s of the 1,800 s
+  limit of `make mutants`, so a much slower machine can fail that target on
+  the time limit alone.
