@@ -525,9 +525,10 @@ are listed below.
      - The capture master's BREADY came from a flop, so it was high in the
        first cycle of a reset and low in the first cycle after it.
      - medium
-     - BREADY is the unit's reset itself, gated at the top like every other
-       ready and valid of the AXI ports.
-     - ``top_reset_handshakes``, ``capture_exact``
+     - BREADY is ``rst_n`` itself, and the testbench checks every handshake
+       output in every reset cycle, the first included, and BREADY in every
+       other cycle.
+     - ``top_reset_ports``, ``top_reset_widths``, ``capture_exact``
    * - RTL-26
      - The bound checker of the capture ring room compared a room counted
        against RPTR two cycles old with the current RPTR, so a legal RPTR
@@ -546,19 +547,16 @@ are listed below.
        checkers. The other checkers were read for the same pattern.
      - ``top_reset_window``, ``top_reset_widths``
    * - RTL-28
-     - ``rst_n`` went straight from the pin to every flop and to the AXI
-       handshake gates. The timing run left it out as a false path, and no
-       run built or timed its distribution.
+     - ``rst_n`` goes straight from the pin to every flop and to the AXI
+       handshake gates. The timing of the linked netlist leaves it out as a
+       false path, and no run builds or times its distribution.
      - high
-     - ``rst_n`` passes a flop at the pin and one flop per unit, so each
-       unit's reset net starts next to the unit and every unit leaves reset
-       in the same cycle, L_RESET = 2 cycles after the pin. The AXI readies
-       and valids are gated from the first low cycle of ``rst_n`` until the
-       units leave reset. Only the leaf nets are left out of the timing of
-       the linked netlist, and each is timed by the unit's layout from its
-       ``rst_n`` port.
-     - ``make pnr PNR_UNIT=kq_reset_tree``, ``make synth`` (reset tree
-       report), ``top_reset_handshakes``, ``top_reset_widths``
+     - None yet. Each unit's layout times its own reset net from its
+       ``rst_n`` port. A registered distribution (a flop at the pin and one
+       per unit) needs the AXI4-Lite port to stop taking a handshake from its
+       ready flop alone, because a master drops its valids two cycles before
+       such a unit enters reset.
+     - listed in the README's known issues
 
 6 Findings on the chip link
 ===========================

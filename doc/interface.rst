@@ -6,9 +6,9 @@ Kembs-QCU Interface
 =======
 
 ``kq_top`` has flat ports only. Every output is driven from a flop, except
-the ready and valid outputs of the three AXI ports, which pass an AND with a
-gate built from ``rst_n`` so that they are low from the first cycle of a reset
-(specification section 11), and ``s_axil_arready``, which also drops in a
+the ready and valid outputs of the three AXI ports, which pass an AND with
+``rst_n`` so that they are low from the first cycle of a reset (specification
+section 11), with ``m_axi_bready`` equal to ``rst_n`` itself, and ``s_axil_arready``, which also drops in a
 cycle in which a write is waiting so that the write goes first. The clock,
 reset, converter and trigger ports are listed below.
 
