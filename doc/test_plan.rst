@@ -119,7 +119,15 @@ log records with the model, and fails on any assertion of the bound checkers.
    * - ``top_reset``, ``top_reset_ports``, ``top_regs``, ``top_mem_port``,
        ``top_unbuilt``
      - Reset in mid-traffic, the ports in reset, the register map and the
-       memory port.
+       memory port. Every top-level test checks each AXI ready and valid in
+       every cycle in which ``rst_n`` is low, the first included, and the
+       capture master's BREADY in every other cycle.
+   * - ``top_reset_window``, ``top_reset_widths``
+     - A reset of one cycle swept over an open readout window on each input,
+       followed by a new RDO and a conditional pulse on the same bit. Resets
+       of one to three cycles with a window open, link frames, capture
+       bursts, host bursts and register accesses in flight, and an access on
+       every port in the first cycle after each.
    * - ``top_ro_reflect``, ``top_ro_charge``, ``top_ro_saturate``,
        ``top_ro_clear``, ``top_ro_locks``
      - Reflectometry and charge-sensing shots, full scale in and around a
