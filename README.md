@@ -126,18 +126,12 @@ of `make ci`. They are listed below.
 
 `.ci/run` installs what is missing and calls `make ci`. The chain tests
 build their own three-chip bench, which has no coverage instrumentation, so
-`make coverage` leaves them out. A run of `.ci/run` on a clean clone of an
-earlier commit of this round, on an 8-core machine that was also running
-layouts, took 43 s and 78 s for lint and elab and 1,271 s for the tests,
-which closed with 124 passed and 17 failed. The failures were the fifteen
-chain tests, whose bench did not build because two headers defined the same
-link constants, `top_link_states`, which passed while it was still listed as
-a known issue, and `condchain_scipy`, which ran into a time limit of 180 s.
-All three causes were fixed after that run: the chain bench's own sources
-then compiled, `top_link_states` and `top_link_align` passed, and the
-coverage data of that run, without the chain tests, gave 97.95 % of 1,655
-line points and 97.11 % of 1,732 branch points with every cover point hit but
-the two that `top_link_align` hits. The whole run was not repeated.
+`make coverage` leaves them out. A run of `.ci/run` on a clean clone of
+commit 3daba9f, on an 8-core machine that was also running synthesis and
+layouts, took 34 s for lint, 56 s for elab, 676 s for the tests (152 passed,
+4 known failures), 589 s for coverage and 269 s for the 28 proofs and cover
+runs. Its mutant step is given under Measured results. Later commits changed
+documents, the synthesis timing script and the known-issues text only.
 
 ## Measured results
 
@@ -156,11 +150,11 @@ Each figure below names the make target and test that measured it.
 | Discriminator agreement, charge sensing, 10,000 shots | 100 % | 99.9 %, 1 LSB | `make test` (`readout_agreement`) |
 | IIR against SciPy `lfilter` on the same codes, time constants 64 and 2^20 samples | worst 0.503 LSB | 0.53125 LSB, the specification's tolerance | `make test` (`condchain_scipy`) |
 | DAC stream of a DC pulse against SciPy `lfilter` | worst 0.5006 LSB | 0.53125 LSB | `make test` (`top_dac_lfilter`) |
-| Line and branch coverage of the shipped RTL with the chip link, with no exclusions | 97.95 % of 1,655 line points, 97.11 % of 1,732 branch points, from the data of the clean-clone run under Running, read before that run ended | 90 % each | `make coverage` |
+| Line and branch coverage of the shipped RTL with the chip link, with no exclusions | 98.2 % of 1,655 line points, 97.8 % of 1,738 branch points | 90 % each | `make coverage` in the run of `.ci/run` under Running |
 | Line and branch coverage of the chip link benches alone, over the shipped files they build | 97.4 % of 156 line points, 96.5 % of 226 branch points (`rtl/link` alone 148 of 152 and 204 of 212) | 90 % each | `scripts/coverage.py link_unit link_port` |
 | Cover points of the chip link (`kq_cover_link_port`, `kq_link_chk`) in the same run | 11 of 11 hit | every point | `scripts/coverage.py link_unit link_port` |
-| Cover points of the test plan (SVA cover statements and testbench counters) | every point hit in the same data but `link_start_align` and `log_start_align`, whose test hung in that run and now passes and hits both | every point | `make coverage` |
-| Proofs | Before the chip link: 22 of 23 runs pass: 12 of 13 proofs (9 unbounded, the memory port bounded at 22, 18 and 18 cycles) and 10 cover runs that reach the proved states. `kq_barrier` reached the 900 s limit of `make formal` undecided on a machine at a load average near 35, and passed when run alone (166 s of processor time). The link proofs added since (`kq_link_tx`, `kq_link_tx_crc`, `kq_link_events` and their cover runs) pass when run alone, and the whole set has not been run since | all | `make formal` with `FORMAL_JOBS=2` |
+| Cover points of the test plan (SVA cover statements and testbench counters) | every point hit | every point | `make coverage` in the same run |
+| Proofs | 28 of 28 runs pass, proofs and the cover runs that reach the proved states. The memory port proofs are bounded at 22, 18 and 18 cycles | all | `make formal` in the same run |
 | Mutants killed | 47 of 47 active rows (34 in the last full run, the 12 rows added since, 6 of them in the chip link, 3 rows whose files changed and `readout_01` run alone), 1 row waived (`env_01`, its `eqy` proof passing), 8 rows left, 24 control and 24 datapath by operator among the 48 live rows. | every active row, at most 2 waived, half of the rows in control logic | `make mutants`, `mutants.py run` for single rows |
 | Time base of each follower against the master's, three chips, random hops, every cycle after lock, 3 seeds | largest difference 0 cycles | 0 cycles | `make test` (`chain_lock`) |
 | Lock time, follower write to the first cycle on the master's time, ECHO_INTERVAL and BEACON_INTERVAL 256, ECHO_COUNT 4, 3 seeds | 986 to 1,005 cycles on chip 1, 1,036 to 1,078 cycles on chip 2 | none given | `make test` (`chain_lock`) |
@@ -173,15 +167,14 @@ Each figure below names the make target and test that measured it.
 
 `make synth` synthesizes the channel once and the top level around eight
 empty channel shells, links them and times the linked netlist at the slow
-corner (WC) before placement, with no wire load. The table below lists the
-runs. The channel and the top level were synthesized again at commit 0efcbf1,
-the sequencer before the chip link, and gave the same channel figures as
-before. The linked netlist of that commit was not timed, because its timing
-run needs 12 GB and the machine's memory was taken by layouts and tests. The
-full-design row is therefore still the run on an earlier commit, before the
-channel-index strap, the envelope write-lock change, the port resets, the
-update-mode lock and the capture reset. These add or remove a few gates and
-no pipeline stage. The chip link has not been synthesized inside the full
+corner (WC) before placement, with no wire load. Every path from `rst_n` is
+left out of that timing (see Known issues). The table below lists the runs.
+The channel of the current RTL was synthesized and timed alone. The top
+level of the current RTL was not, so the full-design row is still the run on
+an earlier commit, before the channel-index strap, the envelope write-lock
+change, the port resets, the update-mode lock, the capture reset, the chip
+link and the mends of this release. These add or remove a few gates and no
+pipeline stage. The chip link has not been synthesized inside the full
 design. It was synthesized alone through its wrapper `kq_link_syn`, in which
 its interface ports are flat ports.
 
@@ -189,7 +182,7 @@ its interface ports are flat ports.
 |---|---|---|---|---|---|
 | `make synth` | full design, 8 channels linked, earlier commit | 4,623,819 | +785.8 ps (FIR leaf partial sum) | 0 of 215,961 | 75 min with the channel build kept, 11.9 GB in the timing run |
 | `make synth` | worst path between a channel and a shared unit, same run | | +1258.2 ps (`kq_issue` RDO announcement to the arbitration) | | |
-| `make synth SYN_TOP=kq_channel` | one channel, 0efcbf1 | 534,373 | +656.5 ps (FIR leaf partial sum) | 0 of 22,937 | 1 h 54 min, 1.9 GB |
+| `make synth SYN_TOP=kq_channel` | one channel, current RTL | 535,857 | +725.0 ps (FIR leaf partial sum) | 0 of 22,927 | 2 h 07 min, 1.9 GB |
 | `make synth SYN_TOP=kq_link_syn` | chip link alone | 10,641 | +1220.6 ps (time base into the master's trigger target) | 0 of 2,203 | 2 min, 0.2 GB |
 | `make synth SYN_TOP=kq_env_interp` | envelope interpolator | 18,609 | +833.6 ps | 0 | 8 min, 0.2 GB |
 | `make synth SYN_TOP=kq_env_mix` | envelope mixer and slew limiter | 24,679 | +596.6 ps | 0 | 18 min, 0.2 GB |
@@ -200,8 +193,8 @@ The worst setup slack per unit of the full design was: cond +785.8, env
 decode +1853.7, prog_fetch +2443.7, ro_demod +1398.9, stats +1640.8,
 capture +1169.3, errlog +1799.9, mem_port +1795.1, meas +1187.4, timebase
 +2178.9, barrier +2436.7, env_host +2655.0, trigger +1583.4 and host_regs
-+1882.7 ps. The channel of 0efcbf1 alone gave env +1401.1, nco +1694.8,
-env_mem +1796.6, issue +1504.9, ch_regs +1718.5, decode +1658.2 and
++1882.7 ps. The current channel alone gave cond +725.0, env +1491.3, nco
++1694.8, env_mem +1796.6, issue +1550.0, ch_regs +1653.1, decode +1658.2 and
 prog_fetch +1724.3 ps, with its ports at their budgets.
 
 ### Layout
@@ -393,9 +386,7 @@ testbench passes on the RTL under Verilator.
   streams off and on, but its CTRL writes are mostly locked, and in seeds 100
   to 115 none of them cut an open record short (counter
   `capture_raw_stream_off` at zero), so that record is checked by
-  `top_cap_stream` alone. The counter and the tests added with it have not
-  been through `make coverage`, so the coverage figures above are from
-  before.
+  `top_cap_stream` alone.
 * A follower handles a TRIGGER frame whose event cycle is also the event
   cycle of a fall of UP valid as LOCKED and sends the frame on DOWN, where
   specification section 12.10 handles it as DOWN and drops it as unlocked. `top_link_trigger_lost` places the fall in that
@@ -419,11 +410,6 @@ testbench passes on the RTL under Verilator.
   queue full or a follower's DOWN trigger queue full, so `LINK_EVENT_FULL` and
   the follower's `LINK_TX_FULL` are checked only by the bound checker's lane
   rule.
-* `make coverage` has not been run to its end with the chip link. The link's
-  lines and branches were measured with its two benches alone and with the
-  top-level link tests apart from `top_link_align`, and the
-  points they leave unreached are listed in the Kembs-QCU Test Plan, section
-  4.3.
 * The master counts a TRIGGER frame in its DOWN queue until the frame's last
   word has left the port, so a trigger can be refused while the port has
   already freed the frame's slot (specification section 12.6).
