@@ -293,8 +293,8 @@ slots. A third run puts the full linked netlist into Verilator, where the
 channel netlist is compiled once for the eight slots and the flops start
 from random values. It writes a program and a START for all eight channels
 and checks each channel's pulse at the DAC ports. The runs below used the top-level netlist of commit 58d164a (before
-the capture reset change) and the channel netlist of the current channel
-RTL, with a cap of 10 GB.
+the capture reset change) and a channel netlist of that time, with a cap of
+10 GB. `make gate` was not run on the netlists of this release.
 
 | Check | Netlist | Result | Time | Peak |
 |---|---|---|---|---|
@@ -342,11 +342,12 @@ testbench passes on the RTL under Verilator.
   before the capture reset change, and no netlist with the chip link has run
   at gate level.
 * The full-design timing of `make synth` was made on an earlier commit of
-  the RTL (see Synthesis). The channel and the top level of 0efcbf1 were
-  synthesized, but their linked netlist was not timed, because the timing run
-  needs 12 GB that the machine did not have free. The chip link has been
-  timed alone only (`kq_link_syn`, +1220.6 ps), not inside the full design,
-  and the boundary paths of specification section 8.4 were not timed again.
+  the RTL (see Synthesis). The channel of the current RTL was synthesized
+  and timed alone, and the top level of the current RTL was not synthesized
+  to its end, so its linked netlist was not timed. The chip link has been
+  timed alone only (`kq_link_syn`, +1220.6 ps before placement, and its
+  layout), not inside the full design, and the boundary paths of
+  specification section 8.4 were not timed again.
 * The proof that the issue queue is never empty at a decision assumes that
   the time base sends go once per prime and no earlier than 7 cycles after
   it. The time base is not proved to do so. The proof also rests on the word
