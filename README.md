@@ -184,7 +184,7 @@ its interface ports are flat ports.
 | `make synth` | full design, 8 channels linked, earlier commit | 4,623,819 | +785.8 ps (FIR leaf partial sum) | 0 of 215,961 | 75 min with the channel build kept, 11.9 GB in the timing run |
 | `make synth` | worst path between a channel and a shared unit, same run | | +1258.2 ps (`kq_issue` RDO announcement to the arbitration) | | |
 | `make synth SYN_TOP=kq_channel` | one channel, current RTL | 535,857 | +725.0 ps (FIR leaf partial sum) | 0 of 22,927 | 2 h 07 min, 1.9 GB |
-| `make synth SYN_TOP=kq_link_syn` | chip link alone | 10,641 | +1220.6 ps (time base into the master's trigger target) | 0 of 2,203 | 2 min, 0.2 GB |
+| `make synth SYN_TOP=kq_link_syn` | chip link alone, before the frame drops of this release | 10,641 | +1220.6 ps (time base into the master's trigger target) | 0 of 2,203 | 2 min, 0.2 GB |
 | `make synth SYN_TOP=kq_env_interp` | envelope interpolator | 18,609 | +833.6 ps | 0 | 8 min, 0.2 GB |
 | `make synth SYN_TOP=kq_env_mix` | envelope mixer and slew limiter | 24,679 | +596.6 ps | 0 | 18 min, 0.2 GB |
 | `make synth SYN_TOP=kq_link_port` | one link port | 2,379 | +1610 ps (time base to the transmit CRC) | 0 | |
@@ -345,8 +345,8 @@ testbench passes on the RTL under Verilator.
   the RTL (see Synthesis). The channel of the current RTL was synthesized
   and timed alone, and the top level of the current RTL was not synthesized
   to its end, so its linked netlist was not timed. The chip link has been
-  timed alone only (`kq_link_syn`, +1220.6 ps before placement, and its
-  layout), not inside the full design, and the boundary paths of
+  timed alone only (`kq_link_syn`, in its layout), not inside the full
+  design, and the boundary paths of
   specification section 8.4 were not timed again.
 * The proof that the issue queue is never empty at a decision assumes that
   the time base sends go once per prime and no earlier than 7 cycles after
