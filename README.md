@@ -238,21 +238,25 @@ least slack of the full `kq_iir` before placement (+97.2 ps).
 
 The results below were measured with `make pnr PNR_UNIT=<unit>`, one unit
 per call and three to five at a time on an 8-core machine that also ran
-synthesis and the tests, at a load average of 25 to 55, so the run times are
-longer than on an idle one. Cells include the hold buffers, slack is in ps
-and area in um2. The source column names the commit of the RTL or of the
-netlist that was laid out. `kq_barrier` was laid out from commit 0efcbf1 and
-has not changed since. `kq_integrator` has since lost the clear of its sum on
-a first mark without a sample (three lines, a smaller circuit), so its row is
-of the earlier RTL.
+synthesis and the tests, so the run times are longer than on an idle one.
+Cells include the hold buffers, slack is in ps and area in um2. The source
+column names the commit of the RTL or of the netlist that was laid out, and
+"current" marks the RTL of this release. `kq_errlog` and `kq_capture` were
+cut from a top-level netlist whose units are those of the current RTL, and
+`kq_issue` from the channel netlist of the current RTL. `kq_barrier`,
+`kq_skew` and `kq_fir_leaf` have not changed since their commits.
 
 | Unit | Source | Cells | Macros | Area | Setup WC | Hold WC | Setup BC | Hold BC | Unrouted | DRC | Time (min) | Peak (GB) | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `kq_sincos` | earlier RTL | 5,559 | 0 | 600.8 | +1333.9 | +25.1 | +1775.6 | +22.5 | 0 | 0 | 47.6 | 4.3 | pass |
 | `kq_skew` | 0bae760 | 3,784 | 2 | 845.1 | +584.7 | +36.2 | +877.1 | +12.4 | 0 | 0 | 64.2 | 3.2 | pass |
 | `kq_fir_leaf` | 0bae760 | 38,784 | 0 | 4520.3 | +280.0 | +135.9 | +1296.7 | +43.8 | 0 | 0 | 166.9 | 11.2 | pass |
-| `kq_integrator` | 0efcbf1 | 2,331 | 0 | 243.7 | +623.5 | +38.9 | +1427.3 | +12.4 | 0 | 0 | 30.1 | 4.2 | pass |
+| `kq_integrator` | current | 2,701 | 0 | 280.4 | +597.4 | +31.0 | +1432.2 | +10.7 | 0 | 0 | 26.7 | 2.9 | pass |
 | `kq_barrier` | 0efcbf1 | 6,379 | 0 | 755.0 | +1664.1 | +43.4 | +1872.7 | +16.6 | 0 | 0 | 72.1 | 3.6 | pass |
+| `kq_link_syn` | current | 13,571 | 0 | 1850.7 | +681.8 | +51.2 | +1488.4 | +23.3 | 0 | 0 | 64.1 | 6.0 | pass |
+| `kq_discriminator` | current | 13,527 | 0 | 1568.4 | +654.9 | +58.5 | +1457.6 | +18.7 | 0 | 0 | 59.3 | 5.4 | pass |
+| `kq_ro_nco` | current | 11,166 | 0 | 1226.3 | +623.3 | +46.9 | +1428.5 | +26.8 | 0 | 0 | 81.7 | 5.5 | pass |
+| `kq_issue` | current (channel netlist) | 17,186 | 0 | 2262.7 | +788.6 | +68.2 | +970.0 | +36.3 | 0 | 0 | 61.8 | 6.5 | pass |
 
 `kq_sincos` is part of `kq_nco` and serves as the quick check of the flow. It
 was routed on RTL from before the registered channel boundaries. The corner
@@ -267,18 +271,19 @@ the flat synthesis at the slow corner without wire load.
 | Unit | Cells | State |
 |---|---|---|
 | `kq_qmc` | 32,047 | miss after two attempts. The second was killed by the out-of-memory handler at 60 % of detailed routing (8.9 GB, 2,649 open violations), and the first was stopped at the same step for memory. Best figure: setup +65.0 ps and hold +36.5 ps after global routing |
-| `kq_ro_nco` | 10,698 | failed: the router was killed by the kernel's out-of-memory handler at 80 % of detailed routing (2,280 open violations), when layouts, synthesis and tests shared the memory. +1002.4 ps before placement |
-| `kq_prog_fetch` | 4,782 | failed: detailed placement after clock-tree synthesis could not place the 4,498 hold buffers on the paths from its inputs into its two macros. `syn/config.mk` now gives it 25 % utilization, and that second attempt was still running when the work stopped |
-| `kq_env_host` | 2,519 | failed at pin placement: 4,906 ports need a die perimeter of 471 um, and 40 % utilization gives 103 um. `syn/config.mk` now sizes its die at 130 by 130 um, and that second attempt was still running when the work stopped |
-| `kq_decode` | 5,337 | failed at pin placement like `kq_env_host` (2,580 ports, 248 um of perimeter needed, 164 um given). `syn/config.mk` now sizes its die at 80 by 80 um, and that second attempt was still running when the work stopped |
-| `kq_env_mix`, `kq_link_syn`, `kq_meas` | 24,679, 10,641, 10,247 | first attempt still running when the work stopped |
-| `kq_iir_syn`, `kq_ddc`, `kq_discriminator`, `kq_charge_sense`, `kq_stats_syn`, `kq_env_interp` | 27,804, 17,466, 13,075, 25,075, 34,416, 18,609 | not started. Slack before placement +1487.0, +607.4, +810.1, +1163.1, +1245.9 and +833.6 ps |
-| `kq_nco`, `kq_env_mem`, `kq_ch_regs`, `kq_issue` | 26,765, 21,667, 6,880, 13,207 | not started. `kq_issue` has changed since 0efcbf1 (the SYNC_BROKEN halt, the link stop and the removed underrun halt), so it needs a channel netlist of the current RTL |
-| `kq_trigger`, `kq_timebase`, `kq_errlog`, `kq_capture`, `kq_host_regs`, `kq_reg_xbar`, `kq_mem_port` | from the netlists of 0bae760: 1,742, 4,190, 18,351, 20,701, 643, 1,463, 16,517 | not started. All changed after 0efcbf1, so they need a top-level netlist of the current RTL |
+| `kq_prog_fetch` | 4,782 | failed: detailed placement after clock-tree synthesis could not place the 4,498 hold buffers on the paths from its inputs into its two macros. `syn/config.mk` now gives it 25 % utilization, and that second attempt has not been run to its end |
+| `kq_env_host` | 2,519 | failed at pin placement: 4,906 ports need a die perimeter of 471 um, and 40 % utilization gives 103 um. `syn/config.mk` now sizes its die at 130 by 130 um, and that second attempt has not been run to its end |
+| `kq_decode` | 5,337 | failed at pin placement like `kq_env_host` (2,580 ports, 248 um of perimeter needed, 164 um given). `syn/config.mk` now sizes its die at 80 by 80 um, and that second attempt has not been run to its end |
+| `kq_errlog` | 18,351 (earlier netlist) | failed: global routing ended with congestion (GRT-0116) after 18 min, on the first attempt from the current RTL. A lower placement density is the next step and has not been tried |
+| `kq_capture` | 20,701 (earlier netlist) | first attempt from the current RTL still in detailed routing when the work stopped |
+| `kq_mem_port` | 16,517 (earlier netlist) | not started. Its netlist changed with the shared FIFO of this release |
+| `kq_env_mix`, `kq_meas` | 24,679, 10,247 | first attempt not run to its end |
+| `kq_iir_syn`, `kq_ddc`, `kq_charge_sense`, `kq_stats_syn`, `kq_env_interp` | 27,804, 17,466, 25,075, 34,416, 18,609 | not started. Slack before placement +1487.0, +607.4, +1163.1, +1245.9 and +833.6 ps |
+| `kq_nco`, `kq_env_mem`, `kq_ch_regs` | 27,330, 21,667, 7,942 | not started |
+| `kq_trigger`, `kq_timebase`, `kq_host_regs`, `kq_reg_xbar` | from the netlists of 0bae760: 1,742, 4,190, 643, 1,463 | not started |
 
-The layouts ran on a machine shared with synthesis, eight to eleven
-verification and design jobs and the test runs, which left room for three to
-five layouts at a time and cost one of them to the out-of-memory handler.
+The layouts ran on a machine shared with synthesis, up to eight design and
+verification jobs and the test runs, three to five layouts at a time.
 
 ### Gate level
 
@@ -321,19 +326,15 @@ testbench passes on the RTL under Verilator.
   least value, no trigger was late, because the test traffic does not force
   the full L_LINK_WAIT at both hops in one trigger. Lateness is shown at
   L_LINK 60 only. Most chain tests run on one or two seeds.
-* `make pnr` has passed on five units: `kq_fir_leaf`, `kq_skew`,
-  `kq_sincos`, `kq_integrator` (of the RTL before a three-line change) and
-  `kq_barrier`. This was the second attempt at the layouts. `kq_ro_nco` was
-  killed by the out-of-memory handler in detailed routing, `kq_prog_fetch`,
-  `kq_decode` and `kq_env_host` failed (hold buffers that detailed placement could not place,
-  and more ports than pin positions) and were started again with the
-  settings of `syn/config.mk` that fix them, `kq_qmc` was killed by the out-of-memory handler in
-  detailed routing for the second time (best figure +65.0 ps setup and +36.5
-  ps hold after global routing), and `kq_env_mix`, `kq_link_syn` and `kq_meas`
-  were still running when the work stopped. The
-  other units were not started. The table under Layout gives each unit's state
-  and its best figure. `kq_iir` and `kq_stats` are laid out only at reduced
-  sizes. So the requirement that a release passes `make pnr` is not met.
+* `make pnr` has passed on ten units: `kq_fir_leaf`, `kq_skew`, `kq_sincos`,
+  `kq_barrier`, and from the current RTL `kq_integrator`, `kq_ro_nco`,
+  `kq_discriminator`, `kq_link_syn` and `kq_issue`. `kq_qmc` is a miss
+  after two attempts (killed by the out-of-memory handler in detailed
+  routing), and the other units are listed under Layout with their state.
+  Of the units whose RTL or netlist changed in this release, `kq_errlog`,
+  `kq_capture` and `kq_mem_port` have no finished layout. `kq_iir` and
+  `kq_stats` are laid out only at reduced sizes. So the requirement that a
+  release passes `make pnr` is not met.
 * `make gate` cannot run the full linked netlist of eight channels in
   Icarus on this 24 GB machine (estimated at 47.5 GB), and Verilator ran out
   of memory at a 10 GB cap while reading the same netlist (commit 0efcbf1).
