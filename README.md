@@ -326,7 +326,7 @@ testbench passes on the RTL under Verilator.
   least value, no trigger was late, because the test traffic does not force
   the full L_LINK_WAIT at both hops in one trigger. Lateness is shown at
   L_LINK 60 only. Most chain tests run on one or two seeds.
-* `make pnr` has passed on ten units: `kq_fir_leaf`, `kq_skew`, `kq_sincos`,
+* `make pnr` has passed on nine units: `kq_fir_leaf`, `kq_skew`, `kq_sincos`,
   `kq_barrier`, and from the current RTL `kq_integrator`, `kq_ro_nco`,
   `kq_discriminator`, `kq_link_syn` and `kq_issue`. `kq_qmc` is a miss
   after two attempts (killed by the out-of-memory handler in detailed
