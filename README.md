@@ -126,18 +126,13 @@ of `make ci`. They are listed below.
 
 `.ci/run` installs what is missing and calls `make ci`. The chain tests
 build their own three-chip bench, which has no coverage instrumentation, so
-`make coverage` leaves them out. A run of `.ci/run` on a clean clone of an
-earlier commit of this round, on an 8-core machine that was also running
-layouts, took 43 s and 78 s for lint and elab and 1,271 s for the tests,
-which closed with 124 passed and 17 failed. The failures were the fifteen
-chain tests, whose bench did not build because two headers defined the same
-link constants, `top_link_states`, which passed while it was still listed as
-a known issue, and `condchain_scipy`, which ran into a time limit of 180 s.
-All three causes were fixed after that run: the chain bench's own sources
-then compiled, `top_link_states` and `top_link_align` passed, and the
-coverage data of that run, without the chain tests, gave 97.95 % of 1,655
-line points and 97.11 % of 1,732 branch points with every cover point hit but
-the two that `top_link_align` hits. The whole run was not repeated.
+`make coverage` leaves them out. A run of `.ci/run` on a clean clone of
+commit 3daba9f, on an 8-core machine that was also running synthesis and
+layouts, took 34 s for lint, 56 s for elab, 676 s for the tests (152 passed,
+4 known failures), 589 s for coverage, 269 s for the 28 proofs and cover runs
+and 1,000 s for the mutants, whose time is that of the `eqy` proof of
+`env_01`. It closed with 539 passed, 0 failed. Later commits changed
+documents and a comment of the synthesis timing script only.
 
 ## Measured results
 
@@ -156,12 +151,12 @@ Each figure below names the make target and test that measured it.
 | Discriminator agreement, charge sensing, 10,000 shots | 100 % | 99.9 %, 1 LSB | `make test` (`readout_agreement`) |
 | IIR against SciPy `lfilter` on the same codes, time constants 64 and 2^20 samples | worst 0.503 LSB | 0.53125 LSB, the specification's tolerance | `make test` (`condchain_scipy`) |
 | DAC stream of a DC pulse against SciPy `lfilter` | worst 0.5006 LSB | 0.53125 LSB | `make test` (`top_dac_lfilter`) |
-| Line and branch coverage of the shipped RTL with the chip link, with no exclusions | 97.95 % of 1,655 line points, 97.11 % of 1,732 branch points, from the data of the clean-clone run under Running, read before that run ended | 90 % each | `make coverage` |
+| Line and branch coverage of the shipped RTL with the chip link, with no exclusions | 98.2 % of 1,655 line points, 97.8 % of 1,738 branch points | 90 % each | `make coverage` in the run of `.ci/run` under Running |
 | Line and branch coverage of the chip link benches alone, over the shipped files they build | 97.4 % of 156 line points, 96.5 % of 226 branch points (`rtl/link` alone 148 of 152 and 204 of 212) | 90 % each | `scripts/coverage.py link_unit link_port` |
 | Cover points of the chip link (`kq_cover_link_port`, `kq_link_chk`) in the same run | 11 of 11 hit | every point | `scripts/coverage.py link_unit link_port` |
-| Cover points of the test plan (SVA cover statements and testbench counters) | every point hit in the same data but `link_start_align` and `log_start_align`, whose test hung in that run and now passes and hits both | every point | `make coverage` |
-| Proofs | Before the chip link: 22 of 23 runs pass: 12 of 13 proofs (9 unbounded, the memory port bounded at 22, 18 and 18 cycles) and 10 cover runs that reach the proved states. `kq_barrier` reached the 900 s limit of `make formal` undecided on a machine at a load average near 35, and passed when run alone (166 s of processor time). The link proofs added since (`kq_link_tx`, `kq_link_tx_crc`, `kq_link_events` and their cover runs) pass when run alone, and the whole set has not been run since | all | `make formal` with `FORMAL_JOBS=2` |
-| Mutants killed | 47 of 47 active rows (34 in the last full run, the 12 rows added since, 6 of them in the chip link, 3 rows whose files changed and `readout_01` run alone), 1 row waived (`env_01`, its `eqy` proof passing), 8 rows left, 24 control and 24 datapath by operator among the 48 live rows. | every active row, at most 2 waived, half of the rows in control logic | `make mutants`, `mutants.py run` for single rows |
+| Cover points of the test plan (SVA cover statements and testbench counters) | every point hit | every point | `make coverage` in the same run |
+| Proofs | 28 of 28 runs pass, proofs and the cover runs that reach the proved states. The memory port proofs are bounded at 22, 18 and 18 cycles | all | `make formal` in the same run |
+| Mutants killed | 47 of 47 active rows, 1 row waived (`env_01`, its `eqy` proof passing in 1,000 s), 8 rows left, 24 control and 24 datapath by operator among the 48 live rows | every active row, at most 2 waived, half of the rows in control logic | `make mutants` in the run of `.ci/run` under Running |
 | Time base of each follower against the master's, three chips, random hops, every cycle after lock, 3 seeds | largest difference 0 cycles | 0 cycles | `make test` (`chain_lock`) |
 | Lock time, follower write to the first cycle on the master's time, ECHO_INTERVAL and BEACON_INTERVAL 256, ECHO_COUNT 4, 3 seeds | 986 to 1,005 cycles on chip 1, 1,036 to 1,078 cycles on chip 2 | none given | `make test` (`chain_lock`) |
 | Link trigger firing across chips, random SYNC programs on 1 to 8 channels, 3 seeds | first sample at *T* + L_SYNC + L_OUT on every chip, DAC streams equal to the master's in every cycle | same cycle on every chip | `make test` (`chain_sync`) |
@@ -173,15 +168,14 @@ Each figure below names the make target and test that measured it.
 
 `make synth` synthesizes the channel once and the top level around eight
 empty channel shells, links them and times the linked netlist at the slow
-corner (WC) before placement, with no wire load. The table below lists the
-runs. The channel and the top level were synthesized again at commit 0efcbf1,
-the sequencer before the chip link, and gave the same channel figures as
-before. The linked netlist of that commit was not timed, because its timing
-run needs 12 GB and the machine's memory was taken by layouts and tests. The
-full-design row is therefore still the run on an earlier commit, before the
-channel-index strap, the envelope write-lock change, the port resets, the
-update-mode lock and the capture reset. These add or remove a few gates and
-no pipeline stage. The chip link has not been synthesized inside the full
+corner (WC) before placement, with no wire load. Every path from `rst_n` is
+left out of that timing (see Known issues). The table below lists the runs.
+The channel of the current RTL was synthesized and timed alone. The top
+level of the current RTL was not, so the full-design row is still the run on
+an earlier commit, before the channel-index strap, the envelope write-lock
+change, the port resets, the update-mode lock, the capture reset, the chip
+link and the mends of this release. These add or remove a few gates and no
+pipeline stage. The chip link has not been synthesized inside the full
 design. It was synthesized alone through its wrapper `kq_link_syn`, in which
 its interface ports are flat ports.
 
@@ -189,8 +183,8 @@ its interface ports are flat ports.
 |---|---|---|---|---|---|
 | `make synth` | full design, 8 channels linked, earlier commit | 4,623,819 | +785.8 ps (FIR leaf partial sum) | 0 of 215,961 | 75 min with the channel build kept, 11.9 GB in the timing run |
 | `make synth` | worst path between a channel and a shared unit, same run | | +1258.2 ps (`kq_issue` RDO announcement to the arbitration) | | |
-| `make synth SYN_TOP=kq_channel` | one channel, 0efcbf1 | 534,373 | +656.5 ps (FIR leaf partial sum) | 0 of 22,937 | 1 h 54 min, 1.9 GB |
-| `make synth SYN_TOP=kq_link_syn` | chip link alone | 10,641 | +1220.6 ps (time base into the master's trigger target) | 0 of 2,203 | 2 min, 0.2 GB |
+| `make synth SYN_TOP=kq_channel` | one channel, current RTL | 535,857 | +725.0 ps (FIR leaf partial sum) | 0 of 22,927 | 2 h 07 min, 1.9 GB |
+| `make synth SYN_TOP=kq_link_syn` | chip link alone, before the frame drops of this release | 10,641 | +1220.6 ps (time base into the master's trigger target) | 0 of 2,203 | 2 min, 0.2 GB |
 | `make synth SYN_TOP=kq_env_interp` | envelope interpolator | 18,609 | +833.6 ps | 0 | 8 min, 0.2 GB |
 | `make synth SYN_TOP=kq_env_mix` | envelope mixer and slew limiter | 24,679 | +596.6 ps | 0 | 18 min, 0.2 GB |
 | `make synth SYN_TOP=kq_link_port` | one link port | 2,379 | +1610 ps (time base to the transmit CRC) | 0 | |
@@ -200,8 +194,8 @@ The worst setup slack per unit of the full design was: cond +785.8, env
 decode +1853.7, prog_fetch +2443.7, ro_demod +1398.9, stats +1640.8,
 capture +1169.3, errlog +1799.9, mem_port +1795.1, meas +1187.4, timebase
 +2178.9, barrier +2436.7, env_host +2655.0, trigger +1583.4 and host_regs
-+1882.7 ps. The channel of 0efcbf1 alone gave env +1401.1, nco +1694.8,
-env_mem +1796.6, issue +1504.9, ch_regs +1718.5, decode +1658.2 and
++1882.7 ps. The current channel alone gave cond +725.0, env +1491.3, nco
++1694.8, env_mem +1796.6, issue +1550.0, ch_regs +1653.1, decode +1658.2 and
 prog_fetch +1724.3 ps, with its ports at their budgets.
 
 ### Layout
@@ -244,21 +238,25 @@ least slack of the full `kq_iir` before placement (+97.2 ps).
 
 The results below were measured with `make pnr PNR_UNIT=<unit>`, one unit
 per call and three to five at a time on an 8-core machine that also ran
-synthesis and the tests, at a load average of 25 to 55, so the run times are
-longer than on an idle one. Cells include the hold buffers, slack is in ps
-and area in um2. The source column names the commit of the RTL or of the
-netlist that was laid out. `kq_barrier` was laid out from commit 0efcbf1 and
-has not changed since. `kq_integrator` has since lost the clear of its sum on
-a first mark without a sample (three lines, a smaller circuit), so its row is
-of the earlier RTL.
+synthesis and the tests, so the run times are longer than on an idle one.
+Cells include the hold buffers, slack is in ps and area in um2. The source
+column names the commit of the RTL or of the netlist that was laid out, and
+"current" marks the RTL of this release. `kq_errlog` and `kq_capture` were
+cut from a top-level netlist whose units are those of the current RTL, and
+`kq_issue` from the channel netlist of the current RTL. `kq_barrier`,
+`kq_skew` and `kq_fir_leaf` have not changed since their commits.
 
 | Unit | Source | Cells | Macros | Area | Setup WC | Hold WC | Setup BC | Hold BC | Unrouted | DRC | Time (min) | Peak (GB) | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `kq_sincos` | earlier RTL | 5,559 | 0 | 600.8 | +1333.9 | +25.1 | +1775.6 | +22.5 | 0 | 0 | 47.6 | 4.3 | pass |
 | `kq_skew` | 0bae760 | 3,784 | 2 | 845.1 | +584.7 | +36.2 | +877.1 | +12.4 | 0 | 0 | 64.2 | 3.2 | pass |
 | `kq_fir_leaf` | 0bae760 | 38,784 | 0 | 4520.3 | +280.0 | +135.9 | +1296.7 | +43.8 | 0 | 0 | 166.9 | 11.2 | pass |
-| `kq_integrator` | 0efcbf1 | 2,331 | 0 | 243.7 | +623.5 | +38.9 | +1427.3 | +12.4 | 0 | 0 | 30.1 | 4.2 | pass |
+| `kq_integrator` | current | 2,701 | 0 | 280.4 | +597.4 | +31.0 | +1432.2 | +10.7 | 0 | 0 | 26.7 | 2.9 | pass |
 | `kq_barrier` | 0efcbf1 | 6,379 | 0 | 755.0 | +1664.1 | +43.4 | +1872.7 | +16.6 | 0 | 0 | 72.1 | 3.6 | pass |
+| `kq_link_syn` | current | 13,571 | 0 | 1850.7 | +681.8 | +51.2 | +1488.4 | +23.3 | 0 | 0 | 64.1 | 6.0 | pass |
+| `kq_discriminator` | current | 13,527 | 0 | 1568.4 | +654.9 | +58.5 | +1457.6 | +18.7 | 0 | 0 | 59.3 | 5.4 | pass |
+| `kq_ro_nco` | current | 11,166 | 0 | 1226.3 | +623.3 | +46.9 | +1428.5 | +26.8 | 0 | 0 | 81.7 | 5.5 | pass |
+| `kq_issue` | current (channel netlist) | 17,186 | 0 | 2262.7 | +788.6 | +68.2 | +970.0 | +36.3 | 0 | 0 | 61.8 | 6.5 | pass |
 
 `kq_sincos` is part of `kq_nco` and serves as the quick check of the flow. It
 was routed on RTL from before the registered channel boundaries. The corner
@@ -273,18 +271,19 @@ the flat synthesis at the slow corner without wire load.
 | Unit | Cells | State |
 |---|---|---|
 | `kq_qmc` | 32,047 | miss after two attempts. The second was killed by the out-of-memory handler at 60 % of detailed routing (8.9 GB, 2,649 open violations), and the first was stopped at the same step for memory. Best figure: setup +65.0 ps and hold +36.5 ps after global routing |
-| `kq_ro_nco` | 10,698 | failed: the router was killed by the kernel's out-of-memory handler at 80 % of detailed routing (2,280 open violations), when layouts, synthesis and tests shared the memory. +1002.4 ps before placement |
-| `kq_prog_fetch` | 4,782 | failed: detailed placement after clock-tree synthesis could not place the 4,498 hold buffers on the paths from its inputs into its two macros. `syn/config.mk` now gives it 25 % utilization, and that second attempt was still running when the work stopped |
-| `kq_env_host` | 2,519 | failed at pin placement: 4,906 ports need a die perimeter of 471 um, and 40 % utilization gives 103 um. `syn/config.mk` now sizes its die at 130 by 130 um, and that second attempt was still running when the work stopped |
-| `kq_decode` | 5,337 | failed at pin placement like `kq_env_host` (2,580 ports, 248 um of perimeter needed, 164 um given). `syn/config.mk` now sizes its die at 80 by 80 um, and that second attempt was still running when the work stopped |
-| `kq_env_mix`, `kq_link_syn`, `kq_meas` | 24,679, 10,641, 10,247 | first attempt still running when the work stopped |
-| `kq_iir_syn`, `kq_ddc`, `kq_discriminator`, `kq_charge_sense`, `kq_stats_syn`, `kq_env_interp` | 27,804, 17,466, 13,075, 25,075, 34,416, 18,609 | not started. Slack before placement +1487.0, +607.4, +810.1, +1163.1, +1245.9 and +833.6 ps |
-| `kq_nco`, `kq_env_mem`, `kq_ch_regs`, `kq_issue` | 26,765, 21,667, 6,880, 13,207 | not started. `kq_issue` has changed since 0efcbf1 (the SYNC_BROKEN halt, the link stop and the removed underrun halt), so it needs a channel netlist of the current RTL |
-| `kq_trigger`, `kq_timebase`, `kq_errlog`, `kq_capture`, `kq_host_regs`, `kq_reg_xbar`, `kq_mem_port` | from the netlists of 0bae760: 1,742, 4,190, 18,351, 20,701, 643, 1,463, 16,517 | not started. All changed after 0efcbf1, so they need a top-level netlist of the current RTL |
+| `kq_prog_fetch` | 4,782 | failed: detailed placement after clock-tree synthesis could not place the 4,498 hold buffers on the paths from its inputs into its two macros. `syn/config.mk` now gives it 25 % utilization, and that second attempt has not been run to its end |
+| `kq_env_host` | 2,519 | failed at pin placement: 4,906 ports need a die perimeter of 471 um, and 40 % utilization gives 103 um. `syn/config.mk` now sizes its die at 130 by 130 um, and that second attempt has not been run to its end |
+| `kq_decode` | 5,337 | failed at pin placement like `kq_env_host` (2,580 ports, 248 um of perimeter needed, 164 um given). `syn/config.mk` now sizes its die at 80 by 80 um, and that second attempt has not been run to its end |
+| `kq_errlog` | 18,351 (earlier netlist) | failed: global routing ended with congestion (GRT-0116) after 18 min, on the first attempt from the current RTL. A lower placement density is the next step and has not been tried |
+| `kq_capture` | 20,701 (earlier netlist) | first attempt from the current RTL still in detailed routing when the work stopped |
+| `kq_mem_port` | 16,517 (earlier netlist) | not started. Its netlist changed with the shared FIFO of this release |
+| `kq_env_mix`, `kq_meas` | 24,679, 10,247 | first attempt not run to its end |
+| `kq_iir_syn`, `kq_ddc`, `kq_charge_sense`, `kq_stats_syn`, `kq_env_interp` | 27,804, 17,466, 25,075, 34,416, 18,609 | not started. Slack before placement +1487.0, +607.4, +1163.1, +1245.9 and +833.6 ps |
+| `kq_nco`, `kq_env_mem`, `kq_ch_regs` | 27,330, 21,667, 7,942 | not started |
+| `kq_trigger`, `kq_timebase`, `kq_host_regs`, `kq_reg_xbar` | from the netlists of 0bae760: 1,742, 4,190, 643, 1,463 | not started |
 
-The layouts ran on a machine shared with synthesis, eight to eleven
-verification and design jobs and the test runs, which left room for three to
-five layouts at a time and cost one of them to the out-of-memory handler.
+The layouts ran on a machine shared with synthesis, up to eight design and
+verification jobs and the test runs, three to five layouts at a time.
 
 ### Gate level
 
@@ -299,8 +298,8 @@ slots. A third run puts the full linked netlist into Verilator, where the
 channel netlist is compiled once for the eight slots and the flops start
 from random values. It writes a program and a START for all eight channels
 and checks each channel's pulse at the DAC ports. The runs below used the top-level netlist of commit 58d164a (before
-the capture reset change) and the channel netlist of the current channel
-RTL, with a cap of 10 GB.
+the capture reset change) and a channel netlist of that time, with a cap of
+10 GB. `make gate` was not run on the netlists of this release.
 
 | Check | Netlist | Result | Time | Peak |
 |---|---|---|---|---|
@@ -327,19 +326,15 @@ testbench passes on the RTL under Verilator.
   least value, no trigger was late, because the test traffic does not force
   the full L_LINK_WAIT at both hops in one trigger. Lateness is shown at
   L_LINK 60 only. Most chain tests run on one or two seeds.
-* `make pnr` has passed on five units: `kq_fir_leaf`, `kq_skew`,
-  `kq_sincos`, `kq_integrator` (of the RTL before a three-line change) and
-  `kq_barrier`. This was the second attempt at the layouts. `kq_ro_nco` was
-  killed by the out-of-memory handler in detailed routing, `kq_prog_fetch`,
-  `kq_decode` and `kq_env_host` failed (hold buffers that detailed placement could not place,
-  and more ports than pin positions) and were started again with the
-  settings of `syn/config.mk` that fix them, `kq_qmc` was killed by the out-of-memory handler in
-  detailed routing for the second time (best figure +65.0 ps setup and +36.5
-  ps hold after global routing), and `kq_env_mix`, `kq_link_syn` and `kq_meas`
-  were still running when the work stopped. The
-  other units were not started. The table under Layout gives each unit's state
-  and its best figure. `kq_iir` and `kq_stats` are laid out only at reduced
-  sizes. So the requirement that a release passes `make pnr` is not met.
+* `make pnr` has passed on nine units: `kq_fir_leaf`, `kq_skew`, `kq_sincos`,
+  `kq_barrier`, and from the current RTL `kq_integrator`, `kq_ro_nco`,
+  `kq_discriminator`, `kq_link_syn` and `kq_issue`. `kq_qmc` is a miss
+  after two attempts (killed by the out-of-memory handler in detailed
+  routing), and the other units are listed under Layout with their state.
+  Of the units whose RTL or netlist changed in this release, `kq_errlog`,
+  `kq_capture` and `kq_mem_port` have no finished layout. `kq_iir` and
+  `kq_stats` are laid out only at reduced sizes. So the requirement that a
+  release passes `make pnr` is not met.
 * `make gate` cannot run the full linked netlist of eight channels in
   Icarus on this 24 GB machine (estimated at 47.5 GB), and Verilator ran out
   of memory at a 10 GB cap while reading the same netlist (commit 0efcbf1).
@@ -348,11 +343,12 @@ testbench passes on the RTL under Verilator.
   before the capture reset change, and no netlist with the chip link has run
   at gate level.
 * The full-design timing of `make synth` was made on an earlier commit of
-  the RTL (see Synthesis). The channel and the top level of 0efcbf1 were
-  synthesized, but their linked netlist was not timed, because the timing run
-  needs 12 GB that the machine did not have free. The chip link has been
-  timed alone only (`kq_link_syn`, +1220.6 ps), not inside the full design,
-  and the boundary paths of specification section 8.4 were not timed again.
+  the RTL (see Synthesis). The channel of the current RTL was synthesized
+  and timed alone, and the top level of the current RTL was not synthesized
+  to its end, so its linked netlist was not timed. The chip link has been
+  timed alone only (`kq_link_syn`, in its layout), not inside the full
+  design, and the boundary paths of
+  specification section 8.4 were not timed again.
 * The proof that the issue queue is never empty at a decision assumes that
   the time base sends go once per prime and no earlier than 7 cycles after
   it. The time base is not proved to do so. The proof also rests on the word
@@ -393,9 +389,7 @@ testbench passes on the RTL under Verilator.
   streams off and on, but its CTRL writes are mostly locked, and in seeds 100
   to 115 none of them cut an open record short (counter
   `capture_raw_stream_off` at zero), so that record is checked by
-  `top_cap_stream` alone. The counter and the tests added with it have not
-  been through `make coverage`, so the coverage figures above are from
-  before.
+  `top_cap_stream` alone.
 * A follower handles a TRIGGER frame whose event cycle is also the event
   cycle of a fall of UP valid as LOCKED and sends the frame on DOWN, where
   specification section 12.10 handles it as DOWN and drops it as unlocked. `top_link_trigger_lost` places the fall in that
@@ -419,11 +413,38 @@ testbench passes on the RTL under Verilator.
   queue full or a follower's DOWN trigger queue full, so `LINK_EVENT_FULL` and
   the follower's `LINK_TX_FULL` are checked only by the bound checker's lane
   rule.
-* `make coverage` has not been run to its end with the chip link. The link's
-  lines and branches were measured with its two benches alone and with the
-  top-level link tests apart from `top_link_align`, and the
-  points they leave unreached are listed in the Kembs-QCU Test Plan, section
-  4.3.
 * The master counts a TRIGGER frame in its DOWN queue until the frame's last
   word has left the port, so a trigger can be refused while the port has
   already freed the frame's slot (specification section 12.6).
+* `rst_n` goes from the `kq_top` pin straight to the synchronous reset of
+  every unit and to the AND gates of the AXI readies and valids. No run times
+  that distribution: the timing of the linked netlist in `make synth` leaves
+  every path from `rst_n` out as a false path, because the net has no buffer
+  tree before placement, so its figures cover the other paths only. Each
+  layout of `make pnr` times a unit's own reset net from its `rst_n` port with
+  the budget of every other input. A registered distribution (a flop at the
+  pin and one per unit) was tried and not taken in: it lets a unit run for two
+  cycles after a master in reset has dropped its valids, and the AXI4-Lite
+  port takes a write handshake from its own ready flop without checking that
+  the valids are still high.
+* A LOG_DROPS read that samples in cycle *t* + 2, after an event of cycle *t*
+  that finds its lane full, returns the count without that drop, and the drop
+  shows from *t* + 3 (`top_log_drops_cycle`, a known entry).
+* `top_random_link` seeds 9 and 15, outside the test list, fail on the RTL
+  before and after the link changes of this release: seed 9 like
+  `top_link_trigger_lost`, seed 15 with SYNC_BROKEN records in another order
+  than the model's. A chip that is made a follower and then a master again
+  without locking numbers its triggers on from a stale expected number, which
+  the link unit testbench shows as a LINK_GAP on the next chip and which no
+  top-level test compares.
+* An RPTR write that lands among records admitted in the two cycles before it
+  can make the capture engine see no room for one cycle where section 9.4.2
+  counts room, so a record can be dropped in a host race. A SIZE write while
+  the ring holds records is not specified, and the bound checker of the ring
+  room can fail in the two cycles after it. Neither case is tested.
+* The error log proof counts records and drops only. The rule that a waiting
+  record moves in the cycle of a pop is checked by the bound checker and the
+  tests. The memory port proofs never reset the port in mid-run.
+* The `eqy` proof of the waived mutant `env_01` took 935 s and 1,000 s of
+  the 1,800 s limit of `make mutants` in two runs, so a much slower machine
+  can fail that target on the time limit alone.
