@@ -66,27 +66,28 @@ module kq_host_regs_chk
   // Channel handshakes
   // ===========================================================================
 
-  // A master drops its valids in the first cycle of its reset, which reaches
-  // this unit L_RESET cycles later. A drop is therefore judged that many
-  // cycles on, and the unit's own reset by then excuses it.
+  // The port gate of kq_top drops the valids in the first cycle in which rst_n
+  // is low, and the reset reaches this unit L_RESET cycles later. A drop is
+  // therefore judged that many cycles on, and the unit's own reset by then
+  // excuses it.
   localparam int ResetDelay = 2;
 
   a_aw_hold :
   assert property (s_axil_awvalid && !s_axil_awready ##1 !(s_axil_awvalid && $stable(
       s_axil_awaddr
-  )) |-> ##ResetDelay 1'b0)
+  )) |-> ##ResetDelay !rst_n)
   else $error("kq_host_regs_chk: AW dropped or changed before AWREADY");
 
   a_w_hold :
   assert property (s_axil_wvalid && !s_axil_wready ##1 !(s_axil_wvalid && $stable(
       {s_axil_wdata, s_axil_wstrb}
-  )) |-> ##ResetDelay 1'b0)
+  )) |-> ##ResetDelay !rst_n)
   else $error("kq_host_regs_chk: W dropped or changed before WREADY");
 
   a_ar_hold :
   assert property (s_axil_arvalid && !s_axil_arready ##1 !(s_axil_arvalid && $stable(
       s_axil_araddr
-  )) |-> ##ResetDelay 1'b0)
+  )) |-> ##ResetDelay !rst_n)
   else $error("kq_host_regs_chk: AR dropped or changed before ARREADY");
 
   a_b_hold :
@@ -99,14 +100,19 @@ module kq_host_regs_chk
   ))
   else $error("kq_host_regs_chk: R dropped or changed before RREADY");
 
+  a_ready_pair :
+  assert property (s_axil_awready == s_axil_wready && !(s_axil_arready && s_axil_awready))
+  else $error("kq_host_regs_chk: AWREADY and WREADY differ, or ARREADY with AWREADY");
+
+  // The readies rise for valids seen in the cycle before, which the master
+  // holds, so they are judged like a dropped valid.
   a_write_together :
-  assert property (s_axil_awready == s_axil_wready &&
-      (!s_axil_awready || (s_axil_awvalid && s_axil_wvalid)))
+  assert property (s_axil_awready && !(s_axil_awvalid && s_axil_wvalid) |-> ##ResetDelay !rst_n)
   else $error("kq_host_regs_chk: AW and W not accepted together");
 
   a_read_valid :
-  assert property (s_axil_arready |-> s_axil_arvalid && !s_axil_awready)
-  else $error("kq_host_regs_chk: ARREADY without ARVALID or with AWREADY");
+  assert property (s_axil_arready && !s_axil_arvalid |-> ##ResetDelay !rst_n)
+  else $error("kq_host_regs_chk: ARREADY without ARVALID");
 
   // ===========================================================================
   // One access at a time

@@ -98,27 +98,28 @@ module kq_mem_port_chk
   // Channel handshakes
   // ===========================================================================
 
-  // A master drops its valids in the first cycle of its reset, which reaches
-  // this unit L_RESET cycles later. A drop is therefore judged that many
-  // cycles on, and the unit's own reset by then excuses it.
+  // The port gate of kq_top drops the valids in the first cycle in which rst_n
+  // is low, and the reset reaches this unit L_RESET cycles later. A drop is
+  // therefore judged that many cycles on, and the unit's own reset by then
+  // excuses it.
   localparam int ResetDelay = 2;
 
   a_aw_hold :
   assert property (s_axi_awvalid && !s_axi_awready ##1 !(s_axi_awvalid && $stable(
       {s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst}
-  )) |-> ##ResetDelay 1'b0)
+  )) |-> ##ResetDelay !rst_n)
   else $error("kq_mem_port_chk: AW dropped or changed before AWREADY");
 
   a_w_hold :
   assert property (s_axi_wvalid && !s_axi_wready ##1 !(s_axi_wvalid && $stable(
       {s_axi_wdata, s_axi_wstrb, s_axi_wlast}
-  )) |-> ##ResetDelay 1'b0)
+  )) |-> ##ResetDelay !rst_n)
   else $error("kq_mem_port_chk: W dropped or changed before WREADY");
 
   a_ar_hold :
   assert property (s_axi_arvalid && !s_axi_arready ##1 !(s_axi_arvalid && $stable(
       {s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst}
-  )) |-> ##ResetDelay 1'b0)
+  )) |-> ##ResetDelay !rst_n)
   else $error("kq_mem_port_chk: AR dropped or changed before ARREADY");
 
   a_b_hold :

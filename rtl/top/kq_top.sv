@@ -210,7 +210,37 @@ module kq_top
       .port_enable(port_enable)
   );
 
-  // AXI handshakes before the port gate
+  // The port gate closes both halves of every AXI handshake, so that a unit
+  // still running before its reset takes no transfer that the other side did
+  // not see, whatever that side drives in its own reset.
+  logic unit_s_axil_awvalid;
+  logic unit_s_axil_wvalid;
+  logic unit_s_axil_bready;
+  logic unit_s_axil_arvalid;
+  logic unit_s_axil_rready;
+  logic unit_s_axi_awvalid;
+  logic unit_s_axi_wvalid;
+  logic unit_s_axi_bready;
+  logic unit_s_axi_arvalid;
+  logic unit_s_axi_rready;
+  logic unit_m_axi_awready;
+  logic unit_m_axi_wready;
+  logic unit_m_axi_bvalid;
+
+  assign unit_s_axil_awvalid = s_axil_awvalid && port_enable;
+  assign unit_s_axil_wvalid  = s_axil_wvalid && port_enable;
+  assign unit_s_axil_bready  = s_axil_bready && port_enable;
+  assign unit_s_axil_arvalid = s_axil_arvalid && port_enable;
+  assign unit_s_axil_rready  = s_axil_rready && port_enable;
+  assign unit_s_axi_awvalid  = s_axi_awvalid && port_enable;
+  assign unit_s_axi_wvalid   = s_axi_wvalid && port_enable;
+  assign unit_s_axi_bready   = s_axi_bready && port_enable;
+  assign unit_s_axi_arvalid  = s_axi_arvalid && port_enable;
+  assign unit_s_axi_rready   = s_axi_rready && port_enable;
+  assign unit_m_axi_awready  = m_axi_awready && port_enable;
+  assign unit_m_axi_wready   = m_axi_wready && port_enable;
+  assign unit_m_axi_bvalid   = m_axi_bvalid && port_enable;
+
   logic unit_s_axil_awready;
   logic unit_s_axil_wready;
   logic unit_s_axil_bvalid;
@@ -247,22 +277,22 @@ module kq_top
       .clk           (clk),
       .rst_n         (unit_rst_n[ResetHostRegs]),
       .s_axil_awaddr (s_axil_awaddr),
-      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awvalid(unit_s_axil_awvalid),
       .s_axil_awready(unit_s_axil_awready),
       .s_axil_wdata  (s_axil_wdata),
       .s_axil_wstrb  (s_axil_wstrb),
-      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wvalid (unit_s_axil_wvalid),
       .s_axil_wready (unit_s_axil_wready),
       .s_axil_bresp  (s_axil_bresp),
       .s_axil_bvalid (unit_s_axil_bvalid),
-      .s_axil_bready (s_axil_bready),
+      .s_axil_bready (unit_s_axil_bready),
       .s_axil_araddr (s_axil_araddr),
-      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arvalid(unit_s_axil_arvalid),
       .s_axil_arready(unit_s_axil_arready),
       .s_axil_rdata  (s_axil_rdata),
       .s_axil_rresp  (s_axil_rresp),
       .s_axil_rvalid (unit_s_axil_rvalid),
-      .s_axil_rready (s_axil_rready),
+      .s_axil_rready (unit_s_axil_rready),
       .bus           (host_bus),
       .err           (host_reg_err)
   );
@@ -283,30 +313,30 @@ module kq_top
       .s_axi_awlen  (s_axi_awlen),
       .s_axi_awsize (s_axi_awsize),
       .s_axi_awburst(s_axi_awburst),
-      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awvalid(unit_s_axi_awvalid),
       .s_axi_awready(unit_s_axi_awready),
       .s_axi_wdata  (s_axi_wdata),
       .s_axi_wstrb  (s_axi_wstrb),
       .s_axi_wlast  (s_axi_wlast),
-      .s_axi_wvalid (s_axi_wvalid),
+      .s_axi_wvalid (unit_s_axi_wvalid),
       .s_axi_wready (unit_s_axi_wready),
       .s_axi_bid    (s_axi_bid),
       .s_axi_bresp  (s_axi_bresp),
       .s_axi_bvalid (unit_s_axi_bvalid),
-      .s_axi_bready (s_axi_bready),
+      .s_axi_bready (unit_s_axi_bready),
       .s_axi_arid   (s_axi_arid),
       .s_axi_araddr (s_axi_araddr),
       .s_axi_arlen  (s_axi_arlen),
       .s_axi_arsize (s_axi_arsize),
       .s_axi_arburst(s_axi_arburst),
-      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arvalid(unit_s_axi_arvalid),
       .s_axi_arready(unit_s_axi_arready),
       .s_axi_rid    (s_axi_rid),
       .s_axi_rdata  (s_axi_rdata),
       .s_axi_rresp  (s_axi_rresp),
       .s_axi_rlast  (s_axi_rlast),
       .s_axi_rvalid (unit_s_axi_rvalid),
-      .s_axi_rready (s_axi_rready),
+      .s_axi_rready (unit_s_axi_rready),
       .prog         (prog_mem),
       .env          (env_mem_bus),
       .weights      (weight_mem),
@@ -499,15 +529,15 @@ module kq_top
       .m_axi_awcache    (m_axi_awcache),
       .m_axi_awprot     (m_axi_awprot),
       .m_axi_awvalid    (unit_m_axi_awvalid),
-      .m_axi_awready    (m_axi_awready),
+      .m_axi_awready    (unit_m_axi_awready),
       .m_axi_wdata      (m_axi_wdata),
       .m_axi_wstrb      (m_axi_wstrb),
       .m_axi_wlast      (m_axi_wlast),
       .m_axi_wvalid     (unit_m_axi_wvalid),
-      .m_axi_wready     (m_axi_wready),
+      .m_axi_wready     (unit_m_axi_wready),
       .m_axi_bid        (m_axi_bid),
       .m_axi_bresp      (m_axi_bresp),
-      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bvalid     (unit_m_axi_bvalid),
       .m_axi_bready     (unit_m_axi_bready),
       .capture_valid    (capture_valid),
       .capture_last     (capture_last),
