@@ -60,6 +60,7 @@ static const struct pair pairs[] = {
     SAME(KQ_L_BAR, LBar),
     SAME(KQ_L_SWAP, LSwap),
     SAME(KQ_L_REG, LReg),
+    SAME(KQ_L_RESET, LReset),
     SAME(KQ_L_DRAIN, LDrain),
     SAME(KQ_MIN_RO_DELAY, MinRoDelay),
     SAME(KQ_L_LINK_TX, LLinkTx),

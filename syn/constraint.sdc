@@ -37,7 +37,8 @@ set_output_delay -clock clk -min 0    [all_outputs]           ;# neighbouring un
 
 # Top-level ports
 #               ports         max   min
-kq_input_delay  rst_n         1000  50    ;# synchronous reset from a flop in the reset tree
+kq_input_delay  rst_n         1000  50    ;# leaf flop of the reset tree, or the chip's reset synchronizer
+kq_output_delay leaf_rst_n*   2625  0     ;# leaves 500 ps of route to the rst_n budget of a unit
 kq_input_delay  s_axil_*      1000  50    ;# host interconnect register, a third of the period for the route
 kq_output_delay s_axil_*      1000  0     ;# route back to the host interconnect register
 kq_input_delay  s_axi_*       1000  50    ;# memory interconnect register, a third of the period for the route

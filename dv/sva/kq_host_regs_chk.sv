@@ -70,7 +70,7 @@ module kq_host_regs_chk
   // is low, and the reset reaches this unit L_RESET cycles later. A drop is
   // therefore judged that many cycles on, and the unit's own reset by then
   // excuses it.
-  localparam int ResetDelay = 2;
+  localparam int ResetDelay = LReset;
 
   a_aw_hold :
   assert property (s_axil_awvalid && !s_axil_awready ##1 !(s_axil_awvalid && $stable(

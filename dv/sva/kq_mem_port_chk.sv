@@ -102,7 +102,7 @@ module kq_mem_port_chk
   // is low, and the reset reaches this unit L_RESET cycles later. A drop is
   // therefore judged that many cycles on, and the unit's own reset by then
   // excuses it.
-  localparam int ResetDelay = 2;
+  localparam int ResetDelay = LReset;
 
   a_aw_hold :
   assert property (s_axi_awvalid && !s_axi_awready ##1 !(s_axi_awvalid && $stable(

@@ -90,6 +90,7 @@ package kq_pkg;
   localparam int LBar = 7;
   localparam int LSwap = 9;
   localparam int LReg = 3;
+  localparam int LReset = 2;
   localparam int LDrain = 84;
   localparam int MinRoDelay = 4;
 
