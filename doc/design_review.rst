@@ -525,10 +525,11 @@ are listed below.
      - The capture master's BREADY came from a flop, so it was high in the
        first cycle of a reset and low in the first cycle after it.
      - medium
-     - BREADY is ``rst_n`` itself, and the testbench checks every handshake
-       output in every reset cycle, the first included, and BREADY in every
-       other cycle.
-     - ``top_reset_ports``, ``top_reset_widths``, ``capture_exact``
+     - BREADY equals the port gate of RTL-28 and has no flop of its own. The
+       testbench checks every handshake output in every cycle in which the
+       ports are closed, the first included, and BREADY in every other cycle.
+     - ``top_reset_ports``, ``top_reset_handshakes``, ``top_reset_widths``,
+       ``capture_exact``
    * - RTL-26
      - The bound checker of the capture ring room compared a room counted
        against RPTR two cycles old with the current RPTR, so a legal RPTR
@@ -547,16 +548,42 @@ are listed below.
        checkers. The other checkers were read for the same pattern.
      - ``top_reset_window``, ``top_reset_widths``
    * - RTL-28
-     - ``rst_n`` goes straight from the pin to every flop and to the AXI
-       handshake gates. The timing of the linked netlist leaves it out as a
-       false path, and no run builds or times its distribution.
+     - ``rst_n`` went straight from the pin to every flop and to the AXI
+       handshake gates. The timing of the linked netlist left it out as a
+       false path, so no run built or timed its distribution.
      - high
-     - None yet. Each unit's layout times its own reset net from its
-       ``rst_n`` port. A registered distribution (a flop at the pin and one
-       per unit) needs the AXI4-Lite port to stop taking a handshake from its
-       ready flop alone, because a master drops its valids two cycles before
-       such a unit enters reset.
-     - listed in the README's known issues
+     - ``kq_reset_tree``, a layout unit of its own, registers ``rst_n`` at
+       the pin and again in one flop per unit (21 leaves), so every unit is
+       reset L_RESET = 2 cycles after the pin. The units run on in those
+       cycles while a master in its own reset has dropped its valids. The
+       port gate therefore closes both halves of every AXI handshake, the
+       readies and valids out and in, from the first cycle in which ``rst_n``
+       is low until the units are out of reset, and a unit whose ready flop
+       is still set takes no transfer that the master did not see. The bound
+       checkers of the register and memory ports accept a broken handshake
+       only when the unit's own reset follows it L_RESET cycles later, and the
+       top-level and chain testbenches hold every checker off until the
+       first reset reaches the units. ``make synth`` times the pin to the
+       tree's flops, the pin flop to the leaf flops, and the pin and the
+       tree's flops through the port gates in the linked netlist. It leaves
+       out only the leaf nets, which have no buffer tree before placement.
+       The layout of each unit times its leaf net from its ``rst_n`` port,
+       whose input budget of 1,000 ps stands for the leaf flop and the route
+       to the unit.
+     - ``top_reset_handshakes`` (every VALID and READY input high while
+       ``rst_n`` is low, in resets of one to three cycles with bursts and
+       accesses in flight), ``top_reset_widths``, ``top_reset_window``,
+       ``top_reset``. The route from a leaf flop to its unit is covered by
+       the budget alone.
+
+       Layout of ``kq_reset_tree`` (``make pnr PNR_UNIT=kq_reset_tree``)
+
+       figure to follow
+
+       Worst slack of the reset tree in ``make synth`` (``reset_pin.rpt``
+       and ``reset_tree.rpt``)
+
+       figure to follow
 
 6 Findings on the chip link
 ===========================

@@ -6,24 +6,27 @@ Kembs-QCU Interface
 =======
 
 ``kq_top`` has flat ports only. Every output is driven from a flop, except
-the ready and valid outputs of the three AXI ports, which pass an AND with
-``rst_n`` so that they are low from the first cycle of a reset (specification
-section 11), with ``m_axi_bready`` equal to ``rst_n`` itself, and ``s_axil_arready``, which also drops in a
-cycle in which a write is waiting so that the write goes first. The clock,
-reset, converter and trigger ports are listed below.
+the ready and valid outputs of the three AXI ports. These pass the port gate,
+an AND with ``rst_n`` and a flop of the reset tree, so that they are low from
+the first cycle in which ``rst_n`` is low until the units are out of reset
+(specification section 11). ``m_axi_bready`` is the port gate itself, and
+``s_axil_arready`` also drops in a cycle in which a write is waiting, so that
+the write goes first. The valid and ready inputs of the three ports pass the
+same gate before they reach the units. The clock, reset, converter and
+trigger ports are listed below.
 
-==================  =====  ====================  ===========================================
+==================  =====  ====================  =========================================================
 Port                Dir    Width                 Description
-==================  =====  ====================  ===========================================
+==================  =====  ====================  =========================================================
 ``clk``             in     1                     clock, 320 MHz
-``rst_n``           in     1                     synchronous reset, active low
+``rst_n``           in     1                     synchronous reset, active low, L_RESET cycles to the units
 ``dac_i_o``         out    [7:0][3:0][15:0]      I samples, channel, lane, signed
 ``dac_q_o``         out    [7:0][3:0][15:0]      Q samples, channel, lane, signed
 ``adc_data_i``      in     [1:0][1:0][15:0]      ADC samples, input, lane, signed
 ``adc_oor_i``       in     [1:0]                 out-of-range flag per input, per cycle
 ``trig_i``          in     [3:0]                 trigger lines, asynchronous
 ``irq_o``           out    1                     interrupt, active high, level
-==================  =====  ====================  ===========================================
+==================  =====  ====================  =========================================================
 
 The chip link has two ports, UP and DOWN, with the signals below
 (specification section 12). Each transmit word is driven from a flop in every
@@ -45,8 +48,8 @@ Port                        Dir    Width  Description
 Lane 0 of a DAC or ADC port holds the earliest sample of the cycle.
 
 The response fields of the AXI4-Lite and AXI4 slave ports are reset with
-their valids. They read OKAY, with zero data and ID and RLAST low, until the
-first response.
+their units. From then on they read OKAY, with zero data and ID and RLAST
+low, until the first response.
 
 1.1 AXI4-Lite slave
 -------------------
@@ -145,7 +148,7 @@ not logged. RRESP is given per beat, and a refused read beat returns zero.
 ---------------
 
 The capture port is a write-only AXI4 master with the signals below. AWCACHE
-is 0011 and AWPROT is 000. BREADY is high outside reset.
+is 0011 and AWPROT is 000. BREADY is high whenever the port gate is open.
 
 ==================  =====  ======  ==============================================
 Port                Dir    Width   Description

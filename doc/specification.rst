@@ -35,6 +35,7 @@ The figure below shows the units and what passes between them.
                                  outcomes|                 RDO requests|
     adc x2 -> kq_ro_demod x2 -> results -> kq_meas (outcomes, statistics) -> kq_capture -> AXI4 master
     every unit -> error events -> kq_errlog -> registers, irq_o
+    rst_n -> kq_reset_tree -> reset of every unit, gate of the three AXI ports
 
 Each channel is set at run time to RF mode (I/Q output) or DC mode (output on
 I, Q held at zero). Each readout input is set at run time to reflectometry or
@@ -65,10 +66,11 @@ The features of the block are listed below.
 =============
 
 A cycle is named by the value of the time base during it. The time base is a
-48-bit counter that holds zero in the first cycle after ``rst_n`` is released
-and increments at every rising edge of ``clk`` after that, wrapping at
-2^48. An input presented in cycle *t* is sampled at the edge that ends cycle
-*t*. An output in cycle *t* is the value present at the port during cycle *t*.
+48-bit counter that holds zero in the first cycle in which the units are out
+of reset, L_RESET cycles after ``rst_n`` is released (section 11), and
+increments at every rising edge of ``clk`` after that, wrapping at 2^48. An
+input presented in cycle *t* is sampled at the edge that ends cycle *t*. An
+output in cycle *t* is the value present at the port during cycle *t*.
 
 The DAC lanes carry four samples per cycle. Lane *k* of cycle *t* is sample
 number 4 *t* + *k*, so lane 0 is the earliest. The ADC inputs carry two samples
@@ -1491,15 +1493,27 @@ any event.
 time base, every channel to IDLE, the frames to zero, the error log and the
 registers to their reset values. Memory contents are not reset.
 
-``rst_n`` passes two flops on its way to the units, one at the pin and one per
-unit, so every unit sees it L_RESET cycles late. A unit is held in reset in
-cycle *t* when ``rst_n`` was low in cycle *t* - L_RESET, and until then it
-works on. The AXI readies and valids (``AWREADY``, ``WREADY``, ``BVALID``,
-``ARREADY`` and ``RVALID`` of both slave ports, ``AWVALID``, ``WVALID`` and
-``BREADY`` of the capture master) are low in cycle *t* when ``rst_n`` is low in
-any of the cycles *t* - L_RESET to *t*. No port therefore accepts a transfer
-from the first cycle in which ``rst_n`` is low until the units leave reset, and
-``BREADY`` is high in every other cycle. A reset of one cycle is enough.
+``rst_n`` is registered twice on its way to the units, once at the pin and
+once per unit. A unit is held in reset in cycle *t* when ``rst_n`` was low in
+cycle *t* - L_RESET, and it works on until then. A reset of one cycle is
+enough.
+
+The three AXI ports are closed in cycle *t* when ``rst_n`` is low in any of
+the cycles *t* - L_RESET to *t*, which is from the first cycle in which
+``rst_n`` is low until the units are out of reset. A closed port holds its
+handshake outputs low and ignores its handshake inputs, so no transfer is
+made in either direction, whatever the other side drives. The gated signals
+are listed below.
+
+================  ==========================================  ==========================================
+Port              Outputs held low                            Inputs ignored
+================  ==========================================  ==========================================
+AXI4-Lite slave   AWREADY, WREADY, BVALID, ARREADY, RVALID    AWVALID, WVALID, BREADY, ARVALID, RREADY
+AXI4 slave        AWREADY, WREADY, BVALID, ARREADY, RVALID    AWVALID, WVALID, BREADY, ARVALID, RREADY
+AXI4 master       AWVALID, WVALID, BREADY                     AWREADY, WREADY, BVALID
+================  ==========================================  ==========================================
+
+BREADY of the capture master is high in every cycle in which its port is open.
 
 The soft resets are commands. Channel stop (section 4.7) holds nothing in reset.
 Readout reset and capture reset are described with their units. A transfer that

@@ -116,18 +116,31 @@ log records with the model, and fails on any assertion of the bound checkers.
    * - ``top_cond_skip``, ``top_bank_swap``, ``top_stop``, ``top_locks``
      - Late conditionals, bank swaps with racing arms, channel stop and every
        locked setting.
-   * - ``top_reset``, ``top_reset_ports``, ``top_regs``, ``top_mem_port``,
-       ``top_unbuilt``
-     - Reset in mid-traffic, the ports in reset, the register map and the
-       memory port. Every top-level test checks each AXI ready and valid in
-       every cycle in which ``rst_n`` is low, the first included, and the
-       capture master's BREADY in every other cycle.
+   * - ``top_reset``, ``top_reset_ports``, ``top_reset_traffic``,
+       ``top_regs``, ``top_mem_port``, ``top_ro_meas_regs``
+     - Reset in mid-traffic with the kept banks running again, a reset of one
+       cycle while a channel drains, the ports in resets of one and three
+       cycles, a reset with every port busy followed at once by accesses,
+       the register map, the memory port and the readout and measurement
+       reset values. Every top-level test checks each AXI ready and valid in
+       every cycle from the first in which ``rst_n`` is low until the units
+       are out of reset, and the capture master's BREADY in every other
+       cycle.
    * - ``top_reset_window``, ``top_reset_widths``
      - A reset of one cycle swept over an open readout window on each input,
        followed by a new RDO and a conditional pulse on the same bit. Resets
        of one to three cycles with a window open, link frames, capture
        bursts, host bursts and register accesses in flight, and an access on
-       every port in the first cycle after each.
+       every port in the first cycle in which the units are out of reset.
+   * - ``top_reset_handshakes``
+     - Resets of one to three cycles with capture bursts in flight, their
+       write responses held back, and host accesses outstanding. While
+       ``rst_n`` is low every VALID and READY input is high, with a write of
+       all ones to SCRATCH and to memory word 0, and AWREADY, WREADY and a
+       BVALID for a dropped capture burst. No handshake may complete, memory
+       word 0 keeps its value, the first accesses on the register and memory
+       ports after the reset complete, and the first capture burst after it
+       starts at the ring base with no drop.
    * - ``top_ro_reflect``, ``top_ro_charge``, ``top_ro_saturate``,
        ``top_ro_clear``, ``top_ro_locks``
      - Reflectometry and charge-sensing shots, full scale in and around a
@@ -396,10 +409,12 @@ cycles. Random hops have fixed parts of 1 to 30 cycles, equal in both
 directions unless a test sets them apart, and receive latencies of 0 to 39
 cycles.
 
-The bench reads the time base of every chip in every cycle. Once the
-followers are LOCKED, each must equal the master's, or differ by the offset
-that the test predicts from TRIM or an odd RTT. It compares the DAC samples
-of the watched channels of every chip with the master's in the same cycle.
+The bench reads the time base of every chip in every cycle. It checks the
+AXI readies and valids that the chain top brings out against the port gate
+of each chip, as the top-level testbench does. Once the followers are
+LOCKED, each time base must equal the master's, or differ by the offset that
+the test predicts from TRIM or an odd RTT. It compares the DAC samples of the
+watched channels of every chip with the master's in the same cycle.
 A follower that only lacks the master's output has missed a trigger and must
 end HALTED, and any other difference is a shifted pulse and fails. The same
 program is loaded on every chip and started at one absolute master time with
