@@ -17,7 +17,6 @@ namespace {
 
 constexpr size_t SampleRing = 4096;
 constexpr int IrqSlack = 4;
-constexpr int InitialReset = 8;
 constexpr uint64_t DacReportLimit = 5;
 constexpr uint32_t OfferData = 0xffffffffu;
 
@@ -27,7 +26,7 @@ Bench::Bench(const BenchOptions& bench_options, int argc, char** argv)
     : rng(bench_options.seed * 0x9e3779b97f4a7c15ull + 1), options(bench_options) {
   dut_ = make_dut(options.seed, argc, argv);
   samples_.assign(NumChannels, std::vector<SampleRecord>(SampleRing, SampleRecord{0, 0, 0, 0}));
-  reset_left_ = InitialReset;
+  reset_left_ = std::max(options.first_reset, 1);
   model.set_trace(options.verbose);
   model.begin_cycle();
 }
@@ -117,6 +116,7 @@ void Bench::step() {
   if (units_in_reset()) {
     seen_reset_edge_ = true;
     pulses_.clear();
+    irq_history_.clear();
   }
   model.begin_cycle();
   for (const std::string& problem : model.take_errors()) fail("model: " + problem);
@@ -142,6 +142,8 @@ void Bench::step() {
 void Bench::run(uint64_t cycles) {
   for (uint64_t count = 0; count < cycles && !stopped_; ++count) step();
 }
+
+void Bench::power_up() { run(static_cast<uint64_t>(std::max(options.first_reset, 1) + LReset)); }
 
 bool Bench::wait_idle(uint64_t limit) {
   for (uint64_t count = 0; count < limit && !stopped_; ++count) {
@@ -348,14 +350,16 @@ void Bench::check_outputs(const Inputs& in, const Outputs& out) {
   }
 
   // The interrupt latency is not specified, so irq_o may follow the
-  // model's value by a few cycles.
+  // model's value by a few cycles, but never by one from before a reset of
+  // the units.
   irq_history_.push_front(model.irq());
   if (irq_history_.size() > IrqSlack + 1) irq_history_.pop_back();
   bool irq_ok = false;
   for (bool value : irq_history_) irq_ok |= value == out.irq;
   if (!irq_ok) {
     fail(std::string("irq_o is ") + (out.irq ? "1" : "0") + " but the model's causes give " +
-         (model.irq() ? "1" : "0") + " for the last " + std::to_string(IrqSlack + 1) + " cycles");
+         (model.irq() ? "1" : "0") + " for the last " + std::to_string(irq_history_.size()) +
+         " cycles");
   }
 }
 

@@ -169,6 +169,7 @@ struct BenchOptions {
   std::string capture_file;
   bool verbose = false;
   std::string regs = "sw/kq_regs.h";  // register names of the .kqt tests
+  int first_reset = 8;                // cycles of rst_n low at power-up
 };
 
 class Bench {
@@ -179,6 +180,7 @@ class Bench {
   // one clock cycle
   void step();
   void run(uint64_t cycles);
+  void power_up();  // to the first cycle of the units out of the power-up reset
   bool wait_idle(uint64_t limit = 100000);
   void drain_log();
 

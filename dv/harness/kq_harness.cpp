@@ -18,7 +18,8 @@ void usage() {
   printf(
       "usage: kq_harness --test NAME [--seed N | --seeds FIRST:LAST] [--cases DIR] [--regs FILE]\n"
       "                  [--capture CHANNEL --capture-file FILE.npy] [--limit CYCLES]\n"
-      "                  [--gaps 0|1] [--backpressure 0|1] [--verbose] [+verilator+...]\n"
+      "                  [--gaps 0|1] [--backpressure 0|1] [--first-reset CYCLES] [--verbose]\n"
+      "                  [+verilator+...]\n"
       "NAME is random, random_ro, random_cond, random_cap, random_link, latency, latency_cond or\n"
       "a .kqt file in the cases folder.\n");
 }
@@ -80,6 +81,10 @@ int main(int argc, char** argv) {
       gaps = std::atoi(argv[++index]);
     } else if (arg == "--backpressure" && more) {
       backpressure = std::atoi(argv[++index]);
+    } else if (arg == "--first-reset" && more && parse_number(argv[index + 1], &number) &&
+               number >= 1 && number <= 1000) {
+      options.first_reset = static_cast<int>(number);
+      ++index;
     } else if (arg == "--verbose") {
       options.verbose = true;
     } else {

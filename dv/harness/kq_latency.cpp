@@ -203,7 +203,7 @@ void LatencyTest::check_tables() {
 
 int LatencyTest::run() {
   check_tables();
-  bench_.run(10);
+  bench_.power_up();
 
   // Every shot on input 0 gives 1: charge sensing, no filter, threshold 0
   // under a constant level.

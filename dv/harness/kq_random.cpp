@@ -742,7 +742,7 @@ void RandomTest::finish_checks() {
 
 int RandomTest::run() {
   bench_.count_pulses = true;
-  bench_.run(10);
+  bench_.power_up();
   setup();
   if (readout_) readout_setup();
   if (capture_) capture_setup();

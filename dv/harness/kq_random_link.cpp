@@ -255,7 +255,7 @@ void RandomLink::round() {
 }
 
 int RandomLink::run() {
-  bench_.run(10);
+  bench_.power_up();
   setup();
   if (follower_ && !lock()) {
     bench_.fail("random_link: the follower did not lock within " + std::to_string(LockLimit) +

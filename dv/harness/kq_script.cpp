@@ -1337,12 +1337,13 @@ void Runner::command(const Line& line, size_t* index, const std::vector<Line>& l
     bench_->backpressure = key(line, "backpressure", bench_->backpressure) != 0;
   } else if (verb == "reset") {
     // The units follow rst_n LReset cycles late, so tail counts from the
-    // first cycle in which they are out of reset.
+    // first cycle in which they are out of reset. A negative tail leaves the
+    // next access in the cycles after rst_n rises that are still closed.
     allow(line, {"cycles", "tail", "offer"});
     const int64_t cycles = key(line, "cycles", 8);
     const int64_t tail = key(line, "tail", 1);
-    if (cycles < 1 || tail < 0) {
-      error("reset takes cycles of at least 1 and a tail of at least 0");
+    if (cycles < 1 || tail < -LReset) {
+      error("reset takes cycles of at least 1 and a tail of at least -" + std::to_string(LReset));
       return;
     }
     bench_->offer_in_reset = key(line, "offer", 0) != 0;
@@ -1359,6 +1360,24 @@ void Runner::command(const Line& line, size_t* index, const std::vector<Line>& l
     }
     while (bench_->now() != target && !bench_->stopped()) bench_->step();
   } else if (verb == "mark") {
+    allow(line, {"latency"});
+    if (has(line, "latency")) {
+      // cycles from the presentation of a named access to its acceptance
+      const auto found = named_.find(line.keys.at("latency"));
+      if (found == named_.end()) {
+        error("mark names an unknown access");
+        return;
+      }
+      const auto& [lite, mem] = found->second;
+      if (lite ? !lite->accepted : (!mem->done || mem->dropped)) {
+        error("mark names an access that was not accepted, or a memory access not yet answered");
+        return;
+      }
+      symbols_[line.words.at(1)] =
+          lite ? static_cast<int64_t>(lite->accept_cycle - lite->presented_cycle)
+               : static_cast<int64_t>(mem->accept_cycle - mem->presented_cycle);
+      return;
+    }
     symbols_[line.words.at(1)] =
         line.words.size() > 2 ? value(line.words[2]) : static_cast<int64_t>(bench_->now());
   } else if (verb == "poll") {
@@ -1684,7 +1703,7 @@ int run_script(Bench* bench, const std::string& path) {
     bench->fail(problem);
     return 1;
   }
-  bench->run(10);
+  bench->power_up();
   Runner runner(bench, &registers);
   return runner.run(lines) ? 0 : 1;
 }
