@@ -128,6 +128,18 @@ log records with the model, and fails on any assertion of the bound checkers.
        of one to three cycles with a window open, link frames, capture
        bursts, host bursts and register accesses in flight, and an access on
        every port in the first cycle after each.
+   * - ``top_reset_release``, ``top_reset_inflight``, ``top_reset_first``,
+       ``top_reset_first_random``
+     - Accesses on both slave ports presented in the first open cycle after
+       resets of one to three cycles and in each of the two closed cycles
+       before it, where an early access must be taken in the cycle of its
+       twin, followed by a time base read and an absolute START. The fall of
+       ``rst_n`` swept over a DC staircase of one-cycle steps and a TRIGGER
+       frame on DOWN, with an RF pulse playing, a readout window open and
+       ``irq_o`` high, so that every output is compared in the L_RESET
+       cycles before the units are reset and after the release. A power-up
+       reset of one cycle followed by register, memory, pulse and readout
+       traffic, and by the random test.
    * - ``top_ro_reflect``, ``top_ro_charge``, ``top_ro_saturate``,
        ``top_ro_clear``, ``top_ro_locks``
      - Reflectometry and charge-sensing shots, full scale in and around a
