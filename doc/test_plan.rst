@@ -141,6 +141,18 @@ log records with the model, and fails on any assertion of the bound checkers.
        word 0 keeps its value, the first accesses on the register and memory
        ports after the reset complete, and the first capture burst after it
        starts at the ring base with no drop.
+   * - ``top_reset_release``, ``top_reset_inflight``, ``top_reset_first``,
+       ``top_reset_first_random``
+     - Accesses on both slave ports presented in the first open cycle after
+       resets of one to three cycles and in each of the two closed cycles
+       before it, where an early access must be taken in the cycle of its
+       twin, followed by a time base read and an absolute START. The fall of
+       ``rst_n`` swept over a DC staircase of one-cycle steps and a TRIGGER
+       frame on DOWN, with an RF pulse playing, a readout window open and
+       ``irq_o`` high, so that every output is compared in the L_RESET
+       cycles before the units are reset and after the release. A power-up
+       reset of one cycle followed by register, memory, pulse and readout
+       traffic, and by the random test.
    * - ``top_ro_reflect``, ``top_ro_charge``, ``top_ro_saturate``,
        ``top_ro_clear``, ``top_ro_locks``
      - Reflectometry and charge-sensing shots, full scale in and around a

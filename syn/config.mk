@@ -127,19 +127,26 @@ export GDS_ALLOW_EMPTY  = fake.*
 # Floorplan, placement and routing
 # =============================================================================
 
-# kq_env_host fans the envelope bus out to eight copies, and kq_decode takes
-# and gives whole instruction words. Both have more ports than a die at 40 %
+# kq_env_host fans the envelope bus out to eight copies, kq_decode takes and
+# gives whole instruction words, and kq_mem_port drives the write ports of
+# every program and envelope memory. Each has more ports than a die at 40 %
 # utilization has pin positions, so their dies are sized for their pins.
 # kq_prog_fetch needs room for the hold buffers on the paths from its inputs
-# into its two program macros.
+# into its two program macros, and kq_errlog for the routes of its event lanes,
+# which congested global routing at 40 %.
 ifeq ($(KQ_TOP),kq_env_host)
   export DIE_AREA  = 0 0 130 130
   export CORE_AREA = 5 5 125 125
 else ifeq ($(KQ_TOP),kq_decode)
   export DIE_AREA  = 0 0 80 80
   export CORE_AREA = 5 5 75 75
+else ifeq ($(KQ_TOP),kq_mem_port)
+  export DIE_AREA  = 0 0 150 150
+  export CORE_AREA = 5 5 145 145
 else ifeq ($(KQ_TOP),kq_prog_fetch)
   export CORE_UTILIZATION ?= 25
+else ifeq ($(KQ_TOP),kq_errlog)
+  export CORE_UTILIZATION ?= 30
 else
   export CORE_UTILIZATION ?= 40
 endif
