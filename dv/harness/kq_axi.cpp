@@ -306,7 +306,7 @@ void MemMaster::observe(const Inputs& in, const Outputs& out) {
   Model& model = bench_->model;
 
   if (in.axi_awvalid && out.axi_awready) {
-    aw_->aw_done = true;
+    aw_->accepted = true;
     aw_->accept_cycle = cycle;
     aw_->handle = model.mem_aw(aw_->address, aw_->length, aw_->size, aw_->burst);
     w_order_.push_back(aw_);
@@ -350,6 +350,7 @@ void MemMaster::observe(const Inputs& in, const Outputs& out) {
   }
 
   if (in.axi_arvalid && out.axi_arready) {
+    ar_->accepted = true;
     ar_->accept_cycle = cycle;
     ar_->handle = model.mem_ar(ar_->address, ar_->length, ar_->size, ar_->burst);
     r_order_.push_back(ar_);

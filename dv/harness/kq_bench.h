@@ -86,7 +86,7 @@ struct MemOp {
   std::vector<uint64_t> data;
   std::vector<unsigned> strobe;
 
-  bool aw_done = false;
+  bool accepted = false;  // AW or AR taken
   unsigned beats_sent = 0;
   unsigned beats_seen = 0;
   int handle = 0;

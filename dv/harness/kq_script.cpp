@@ -12,6 +12,7 @@
 #include <cmath>
 #include <cstdio>
 #include <fstream>
+#include <functional>
 #include <map>
 #include <set>
 #include <sstream>
@@ -187,6 +188,11 @@ class Runner {
   const RegisterMap* registers_;
   std::map<std::string, int64_t> symbols_;
   std::vector<Deadline> deadlines_;
+  struct Deferred {
+    Line line;
+    std::function<void()> check;
+  };
+  std::vector<Deferred> deferred_;  // result checks of nb accesses, run at join
   std::map<std::string, std::pair<LiteHandle, MemHandle>> named_;
   std::map<std::string, uint64_t> covers_before_;  // counts of earlier seeds
   const Line* current_ = nullptr;
@@ -350,6 +356,14 @@ void Runner::check_deadlines() {
     }
   }
   deadlines_.clear();
+
+  const Line* const saved = current_;
+  for (const Deferred& deferred : deferred_) {
+    current_ = &deferred.line;
+    deferred.check();
+  }
+  current_ = saved;
+  deferred_.clear();
 }
 
 void Runner::wait_for(const LiteHandle& op) {
@@ -426,12 +440,18 @@ void Runner::do_write(const Line& line, size_t first, bool blocking) {
   LiteHandle op = bench_->lite.write(address, data, static_cast<unsigned>(key(line, "strb", 0xf)));
   within(line, op, nullptr);
   name(line, op, nullptr);
-  if (!blocking) return;
-  wait_for(op);
-  if (!op->dropped && !bench_->stopped()) {
+
+  const auto check = [this, op, address, target, line] {
+    if (!op->done || op->dropped || bench_->stopped()) return;
     check_resp("write " + hex(address), op->resp, line);
     check_mapped(target, op->resp);
+  };
+  if (!blocking) {
+    deferred_.push_back({line, check});
+    return;
   }
+  wait_for(op);
+  check();
 }
 
 void Runner::do_read(const Line& line, size_t first, bool blocking) {
@@ -461,20 +481,28 @@ void Runner::do_read(const Line& line, size_t first, bool blocking) {
     op = bench_->lite.read(address);
     within(line, op, nullptr);
     name(line, op, nullptr);
-    if (!blocking) return;
-    wait_for(op);
   }
-  if (op->dropped || bench_->stopped()) return;
-  check_resp("read " + hex(address), op->resp, line);
-  check_mapped(target, op->resp);
-  if (has(line, "expect") || named) {
-    const uint32_t mask = named ? field_mask : static_cast<uint32_t>(key(line, "mask", 0xffffffff));
-    const uint32_t expected = named ? field_data : static_cast<uint32_t>(key(line, "expect", 0));
-    if ((op->rdata ^ expected) & mask) {
-      error("read " + hex(address) + " gave " + hex(op->rdata) + ", test expects " +
-            hex(expected) + " under mask " + hex(mask));
+
+  const auto check = [this, op, address, target, named, field_data, field_mask, line] {
+    if (!op->done || op->dropped || bench_->stopped()) return;
+    check_resp("read " + hex(address), op->resp, line);
+    check_mapped(target, op->resp);
+    if (has(line, "expect") || named) {
+      const uint32_t mask =
+          named ? field_mask : static_cast<uint32_t>(key(line, "mask", 0xffffffff));
+      const uint32_t expected = named ? field_data : static_cast<uint32_t>(key(line, "expect", 0));
+      if ((op->rdata ^ expected) & mask) {
+        error("read " + hex(address) + " gave " + hex(op->rdata) + ", test expects " +
+              hex(expected) + " under mask " + hex(mask));
+      }
     }
+  };
+  if (!blocking) {
+    deferred_.push_back({line, check});
+    return;
   }
+  wait_for(op);
+  check();
 }
 
 void Runner::do_poll(const Line& line) {
@@ -587,23 +615,36 @@ void Runner::do_mem(const Line& line, bool blocking) {
                                      static_cast<unsigned>(key(line, "size", 3)));
     within(line, nullptr, op);
     name(line, nullptr, op);
-    if (!blocking) return;
+    const auto check = [this, op, address, line] {
+      if (!op->done || op->dropped || bench_->stopped()) return;
+      check_resp("mem write " + hex(address), op->resp, line);
+    };
+    if (!blocking) {
+      deferred_.push_back({line, check});
+      return;
+    }
     wait_for(op);
-    if (!op->dropped && !bench_->stopped()) check_resp("mem write " + hex(address), op->resp, line);
+    check();
   } else if (verb == "read") {
     allow(line, {"expect", "resp", "size", "within", "name"});
     const uint32_t address = static_cast<uint32_t>(value(line.words.at(first + 1)));
     MemHandle op = bench_->mem.read(address, 1, static_cast<unsigned>(key(line, "size", 3)));
     within(line, nullptr, op);
     name(line, nullptr, op);
-    if (!blocking) return;
-    wait_for(op);
-    if (op->dropped || bench_->stopped()) return;
-    check_resp("mem read " + hex(address), op->resp, line);
-    if (has(line, "expect") && op->rdata.at(0) != static_cast<uint64_t>(key(line, "expect", 0))) {
-      error("mem read " + hex(address) + " gave " + hex(op->rdata.at(0)) + ", test expects " +
-            hex(static_cast<uint64_t>(key(line, "expect", 0))));
+    const auto check = [this, op, address, line] {
+      if (!op->done || op->dropped || bench_->stopped()) return;
+      check_resp("mem read " + hex(address), op->resp, line);
+      if (has(line, "expect") && op->rdata.at(0) != static_cast<uint64_t>(key(line, "expect", 0))) {
+        error("mem read " + hex(address) + " gave " + hex(op->rdata.at(0)) + ", test expects " +
+              hex(static_cast<uint64_t>(key(line, "expect", 0))));
+      }
+    };
+    if (!blocking) {
+      deferred_.push_back({line, check});
+      return;
     }
+    wait_for(op);
+    check();
   } else if (verb == "burst") {
     allow(line, {"addr", "len", "size", "burst", "resp", "dir", "data"});
     const uint32_t address = static_cast<uint32_t>(key(line, "addr", 0));
@@ -1429,7 +1470,7 @@ void Runner::command(const Line& line, size_t* index, const std::vector<Line>& l
     }
     const LiteHandle lite = found->second.first;
     const MemHandle mem = found->second.second;
-    auto accepted = [&] { return lite ? lite->accepted : mem->aw_done; };
+    auto accepted = [&] { return lite ? lite->accepted : mem->accepted; };
     while (!accepted() && !bench_->stopped()) bench_->step();
     const uint64_t target = (lite ? lite->accept_cycle : mem->accept_cycle) +
                             static_cast<uint64_t>(key(line, "cycles", 0));
