@@ -195,6 +195,10 @@ void Chain::check_handshakes(int chip) {
       {"s_axi_awready", get_bits(top.s_axi_awready, chip, 1)},
       {"s_axi_wready", get_bits(top.s_axi_wready, chip, 1)},
       {"s_axi_bvalid", get_bits(top.s_axi_bvalid, chip, 1)},
+      {"s_axi_arready", get_bits(top.s_axi_arready, chip, 1)},
+      {"s_axi_rvalid", get_bits(top.s_axi_rvalid, chip, 1)},
+      {"m_axi_awvalid", get_bits(top.m_axi_awvalid, chip, 1)},
+      {"m_axi_wvalid", get_bits(top.m_axi_wvalid, chip, 1)},
       {"m_axi_bready", get_bits(top.m_axi_bready, chip, 1)}};
   std::string high;
   for (const auto& [signal, value] : handshakes) {

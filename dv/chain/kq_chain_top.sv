@@ -29,7 +29,7 @@ module kq_chain_top
     output logic [NumChips-1:0]                     s_axil_rvalid,
     input  logic [NumChips-1:0]                     s_axil_rready,
 
-    // memory port, writes only
+    // memory port, writes and the read handshake outputs
     input  logic [NumChips-1:0][  MemAddrWidth-1:0] s_axi_awaddr,
     input  logic [NumChips-1:0]                     s_axi_awvalid,
     output logic [NumChips-1:0]                     s_axi_awready,
@@ -39,8 +39,12 @@ module kq_chain_top
     output logic [NumChips-1:0]                     s_axi_wready,
     output logic [NumChips-1:0][               1:0] s_axi_bresp,
     output logic [NumChips-1:0]                     s_axi_bvalid,
+    output logic [NumChips-1:0]                     s_axi_arready,
+    output logic [NumChips-1:0]                     s_axi_rvalid,
 
-    // capture master, response ready only
+    // capture master, handshake outputs only
+    output logic [NumChips-1:0] m_axi_awvalid,
+    output logic [NumChips-1:0] m_axi_wvalid,
     output logic [NumChips-1:0] m_axi_bready,
 
     // links
@@ -68,8 +72,6 @@ module kq_chain_top
     logic [MemDataWidth-1:0] rdata_unused;
     logic [1:0] rresp_unused;
     logic rlast_unused;
-    logic rvalid_unused;
-    logic arready_unused;
     logic [AxiIdWidth-1:0] cap_awid_unused;
     logic [CapAddrWidth-1:0] cap_awaddr_unused;
     logic [7:0] cap_awlen_unused;
@@ -77,11 +79,9 @@ module kq_chain_top
     logic [1:0] cap_awburst_unused;
     logic [3:0] cap_awcache_unused;
     logic [2:0] cap_awprot_unused;
-    logic cap_awvalid_unused;
     logic [CapDataWidth-1:0] cap_wdata_unused;
     logic [CapDataWidth/8-1:0] cap_wstrb_unused;
     logic cap_wlast_unused;
-    logic cap_wvalid_unused;
 
     assign adc_idle = '0;
 
@@ -127,12 +127,12 @@ module kq_chain_top
         .s_axi_arsize          (3'd3),
         .s_axi_arburst         (2'd1),
         .s_axi_arvalid         (1'b0),
-        .s_axi_arready         (arready_unused),
+        .s_axi_arready         (s_axi_arready[chip]),
         .s_axi_rid             (rid_unused),
         .s_axi_rdata           (rdata_unused),
         .s_axi_rresp           (rresp_unused),
         .s_axi_rlast           (rlast_unused),
-        .s_axi_rvalid          (rvalid_unused),
+        .s_axi_rvalid          (s_axi_rvalid[chip]),
         .s_axi_rready          (1'b1),
         .m_axi_awid            (cap_awid_unused),
         .m_axi_awaddr          (cap_awaddr_unused),
@@ -141,12 +141,12 @@ module kq_chain_top
         .m_axi_awburst         (cap_awburst_unused),
         .m_axi_awcache         (cap_awcache_unused),
         .m_axi_awprot          (cap_awprot_unused),
-        .m_axi_awvalid         (cap_awvalid_unused),
+        .m_axi_awvalid         (m_axi_awvalid[chip]),
         .m_axi_awready         (1'b0),
         .m_axi_wdata           (cap_wdata_unused),
         .m_axi_wstrb           (cap_wstrb_unused),
         .m_axi_wlast           (cap_wlast_unused),
-        .m_axi_wvalid          (cap_wvalid_unused),
+        .m_axi_wvalid          (m_axi_wvalid[chip]),
         .m_axi_wready          (1'b0),
         .m_axi_bid             ('0),
         .m_axi_bresp           (2'd0),

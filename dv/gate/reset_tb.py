@@ -151,8 +151,8 @@ def main():
     args = parser.parse_args()
     # The units see rst_n L_RESET cycles late, so a shorter reset leaves
     # them unknown in the first checked cycles.
-    if args.reset_cycles <= reset_latency():
-        raise SystemExit(f"FAIL gate: --reset-cycles {args.reset_cycles} does not cover "
+    if args.reset_cycles < reset_latency():
+        raise SystemExit(f"FAIL gate: --reset-cycles {args.reset_cycles} is shorter than "
                          f"L_RESET of {reset_latency()} cycles")
     ports = ports_of(args.netlist, args.top)
     args.target.write_text(testbench(args.top, ports, args.reset_cycles, args.check_cycles))
