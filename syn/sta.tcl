@@ -29,7 +29,10 @@ if {[llength $reset_leaves] > 0} {
 # Reports
 # =============================================================================
 
+# The folder is emptied first, because the linked run reuses it and a report
+# that this run does not write must be missing rather than stale.
 set reports $::env(KQ_REPORTS)
+file delete -force $reports
 file mkdir $reports
 
 # A flop loaded with a constant after reset has only the reset as its input,
