@@ -18,7 +18,7 @@ module kq_reset_tree #(
   // Pin stage
   // ===========================================================================
 
-  // These flops carry the reset itself, so they have none.
+  // No flop of the tree is reset, because each one carries the reset itself.
   always_ff @(posedge clk) begin
     pin_q <= rst_n;
   end
