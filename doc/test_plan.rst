@@ -236,8 +236,8 @@ log records with the model, and fails on any assertion of the bound checkers.
    * - ``top_random_ro_edges``, ``top_random_ro_log_full``,
        ``top_random_cap_edges``
      - Further seeds of ``random_ro`` (30, which reads LOG_STATUS in the cycle
-       a trigger glitch record is moved into the log FIFO, and 158, a known
-       issue in which a refused memory access meets a full log FIFO) and of
+       a trigger glitch record is moved into the log FIFO, and 158, in which
+       a refused memory access met a full log FIFO with the direct reset) and of
        ``random_cap`` (22, 34 and 39).
    * - ``sw_header``
      - The register header against the register map.

@@ -376,8 +376,9 @@ testbench passes on the RTL under Verilator.
   in its lane in one cycle and counts every one after the first as dropped,
   while the RTL may keep some of them. A LOG_STATUS, LOG_INFO or LOG_DROPS
   read after such an access can then differ from the model. `random_ro` seed
-  158 fails this way, with LOG_STATUS 16 on the RTL and 15 in the model, and
-  is listed in `dv/tests/known_issues.list` (`top_random_ro_log_full`).
+  158 (`top_random_ro_log_full`) failed this way with the direct reset. The
+  registered reset moves every cycle of the run, and seed 158 and seeds 1 to
+  560 now pass, so no test reproduces the difference at present.
 * The failures once listed for `random_cap` seeds 22, 34 and 39 were not
   reproduced on this release, which passes all three before and after the
   changes that came with them, so their cause was not confirmed. A raw
