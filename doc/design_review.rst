@@ -569,21 +569,20 @@ are listed below.
        out only the leaf nets, which have no buffer tree before placement.
        The layout of each unit times its leaf net from its ``rst_n`` port,
        whose input budget of 1,000 ps stands for the leaf flop and the route
-       to the unit.
+       to the unit, and the layout of the tree holds each leaf output to
+       500 ps, which leaves 500 ps for that route.
      - ``top_reset_handshakes`` (every VALID and READY input high while
        ``rst_n`` is low, in resets of one to three cycles with bursts and
        accesses in flight), ``top_reset_widths``, ``top_reset_window``,
-       ``top_reset``. The route from a leaf flop to its unit is covered by
-       the budget alone.
-
-       Layout of ``kq_reset_tree`` (``make pnr PNR_UNIT=kq_reset_tree``)
-
-       figure to follow
-
-       Worst slack of the reset tree in ``make synth`` (``reset_pin.rpt``
-       and ``reset_tree.rpt``)
-
-       figure to follow
+       ``top_reset``, ``top_reset_release``, ``top_reset_inflight``,
+       ``top_reset_first``, ``chain_reset_middle``. The layout of
+       ``kq_reset_tree`` (``make pnr PNR_UNIT=kq_reset_tree``) passes with
+       setup slack +290.8 and +404.4 ps and hold slack +36.8 and +44.5 ps at
+       WC and BC. ``make synth`` gives +921.0 ps as the worst slack of the
+       2,906 endpoints reached from the pin and the tree's flops
+       (``rst_n`` to ``s_axil_arready``). The route from a leaf flop to its
+       unit is covered by the two budgets alone, because no layout of the
+       whole chip exists.
 
 6 Findings on the chip link
 ===========================

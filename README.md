@@ -40,6 +40,7 @@ checks ran on reduced netlists. Both are listed under known issues.
  adc x2 -> kq_ro_demod x2 -> results -> kq_meas (outcome register) and kq_stats
                                       -> kq_capture -> AXI4 master
  every unit -> error events -> kq_errlog -> registers, irq_o
+ rst_n -> kq_reset_tree -> one reset flop per unit, AXI port gate
 ```
 
 ## Features
@@ -85,6 +86,11 @@ testbench.
 * Capture: raw window samples and integrated results written as 32-byte
   records into a host ring buffer over the AXI4 master, with drops counted,
   error stop and drain. A capture reset empties the ring.
+* Reset: `rst_n` is synchronous and registered at the pin and again next to
+  each unit, so the units are reset L_RESET = 2 cycles after the pin. Every
+  AXI handshake, in both directions, is closed from the first cycle in which
+  `rst_n` is low until the units leave reset, and a reset of one cycle is
+  enough.
 
 ## Repository
 
@@ -168,35 +174,41 @@ Each figure below names the make target and test that measured it.
 
 `make synth` synthesizes the channel once and the top level around eight
 empty channel shells, links them and times the linked netlist at the slow
-corner (WC) before placement, with no wire load. Every path from `rst_n` is
-left out of that timing (see Known issues). The table below lists the runs.
-The channel of the current RTL was synthesized and timed alone. The top
-level of the current RTL was not, so the full-design row is still the run on
-an earlier commit, before the channel-index strap, the envelope write-lock
-change, the port resets, the update-mode lock, the capture reset, the chip
-link and the mends of this release. These add or remove a few gates and no
-pipeline stage. The chip link has not been synthesized inside the full
-design. It was synthesized alone through its wrapper `kq_link_syn`, in which
-its interface ports are flat ports.
+corner (WC) before placement, with no wire load. The reset is timed from the
+`rst_n` pin to the flops of `kq_reset_tree`, from its pin flop to its 21 leaf
+flops, and from the pin through the port gates to the AXI ports and into the
+units behind them. Only the leaf nets, from a leaf flop to the flops of its
+unit, are left out, because they have no buffer tree before placement. The
+layout of each unit times that net from its `rst_n` port (see Layout). The
+table below lists the runs. The full-design run took the channel netlist of
+the channel-alone row and a top-level netlist of the current RTL. Later
+commits change no synthesized logic: a package constant read only by the
+bound checkers and the register header check, a comment, and layout
+settings. The chip link is timed inside the full design
+and was also synthesized alone through its wrapper `kq_link_syn`, in which its
+interface ports are flat ports.
 
 | Run | Netlist | Cells | Worst setup slack | Endpoints below zero | Wall time, peak memory |
 |---|---|---|---|---|---|
-| `make synth` | full design, 8 channels linked, earlier commit | 4,623,819 | +785.8 ps (FIR leaf partial sum) | 0 of 215,961 | 75 min with the channel build kept, 11.9 GB in the timing run |
-| `make synth` | worst path between a channel and a shared unit, same run | | +1258.2 ps (`kq_issue` RDO announcement to the arbitration) | | |
+| `make synth` | full design, 8 channels linked, current RTL | 4,623,319 | +725.0 ps (FIR leaf partial sum) | 0 of 218,404 | 55 min with the channel build kept (top level 41 min, 1.0 GB), 12.2 GB and 14 min in the timing run |
+| `make synth` | worst path between a channel and a shared unit, same run | | +1198.4 ps (`kq_issue` RDO announcement to the arbitration) | | |
+| `make synth` | reset tree, same run: 2,906 endpoints from the pin and the tree's flops | | +921.0 ps (`rst_n` through the port gate to `s_axil_arready`) | 0 | |
 | `make synth SYN_TOP=kq_channel` | one channel, current RTL | 535,857 | +725.0 ps (FIR leaf partial sum) | 0 of 22,927 | 2 h 07 min, 1.9 GB |
 | `make synth SYN_TOP=kq_link_syn` | chip link alone, before the frame drops of this release | 10,641 | +1220.6 ps (time base into the master's trigger target) | 0 of 2,203 | 2 min, 0.2 GB |
 | `make synth SYN_TOP=kq_env_interp` | envelope interpolator | 18,609 | +833.6 ps | 0 | 8 min, 0.2 GB |
 | `make synth SYN_TOP=kq_env_mix` | envelope mixer and slew limiter | 24,679 | +596.6 ps | 0 | 18 min, 0.2 GB |
 | `make synth SYN_TOP=kq_link_port` | one link port | 2,379 | +1610 ps (time base to the transmit CRC) | 0 | |
 
-The worst setup slack per unit of the full design was: cond +785.8, env
-+1329.8, nco +1765.6, env_mem +2322.4, issue +2283.3, ch_regs +2490.7,
-decode +1853.7, prog_fetch +2443.7, ro_demod +1398.9, stats +1640.8,
-capture +1169.3, errlog +1799.9, mem_port +1795.1, meas +1187.4, timebase
-+2178.9, barrier +2436.7, env_host +2655.0, trigger +1583.4 and host_regs
-+1882.7 ps. The current channel alone gave cond +725.0, env +1491.3, nco
-+1694.8, env_mem +1796.6, issue +1550.0, ch_regs +1653.1, decode +1658.2 and
-prog_fetch +1724.3 ps, with its ports at their budgets.
+The worst setup slack per unit of the full design was: cond +725.0, env
++1491.3, nco +1751.4, env_mem +2319.8, issue +2309.7, ch_regs +2436.9,
+decode +1866.6, prog_fetch +2443.1, ro_demod +1374.4, stats +1719.9,
+capture +1041.1, errlog +1634.7, mem_port +1653.1, meas +1198.4, timebase
++1999.8, barrier +2477.7, env_host +2641.3, trigger +1583.3, host_regs
++1764.6, reset_tree +2085.0 and link +1822.1 ps. The least slack at the
+ports was +921.0 ps, on the gated AXI handshakes. The channel alone gave cond
++725.0, env +1491.3, nco +1694.8, env_mem +1796.6, issue +1550.0, ch_regs
++1653.1, decode +1658.2 and prog_fetch +1724.3 ps, with its ports at their
+budgets.
 
 ### Layout
 
@@ -342,13 +354,11 @@ testbench passes on the RTL under Verilator.
   only by the netlist link. The Icarus runs used a top-level netlist from
   before the capture reset change, and no netlist with the chip link has run
   at gate level.
-* The full-design timing of `make synth` was made on an earlier commit of
-  the RTL (see Synthesis). The channel of the current RTL was synthesized
-  and timed alone, and the top level of the current RTL was not synthesized
-  to its end, so its linked netlist was not timed. The chip link has been
-  timed alone only (`kq_link_syn`, in its layout), not inside the full
-  design, and the boundary paths of
-  specification section 8.4 were not timed again.
+* The full-design timing of `make synth` is made before placement with no
+  wire load, and the boundary paths of specification section 8.4 were not
+  timed apart from it. The leaf nets of the reset tree are timed only in the
+  layout of each unit, and the route from a leaf flop to its unit is covered
+  by the port budgets alone (500 ps), because the whole chip has no layout.
 * The proof that the issue queue is never empty at a decision assumes that
   the time base sends go once per prime and no earlier than 7 cycles after
   it. The time base is not proved to do so. The proof also rests on the word
@@ -417,17 +427,6 @@ testbench passes on the RTL under Verilator.
 * The master counts a TRIGGER frame in its DOWN queue until the frame's last
   word has left the port, so a trigger can be refused while the port has
   already freed the frame's slot (specification section 12.6).
-* `rst_n` goes from the `kq_top` pin straight to the synchronous reset of
-  every unit and to the AND gates of the AXI readies and valids. No run times
-  that distribution: the timing of the linked netlist in `make synth` leaves
-  every path from `rst_n` out as a false path, because the net has no buffer
-  tree before placement, so its figures cover the other paths only. Each
-  layout of `make pnr` times a unit's own reset net from its `rst_n` port with
-  the budget of every other input. A registered distribution (a flop at the
-  pin and one per unit) was tried and not taken in: it lets a unit run for two
-  cycles after a master in reset has dropped its valids, and the AXI4-Lite
-  port takes a write handshake from its own ready flop without checking that
-  the valids are still high.
 * A LOG_DROPS read that samples in cycle *t* + 2, after an event of cycle *t*
   that finds its lane full, returns the count without that drop, and the drop
   shows from *t* + 3 (`top_log_drops_cycle`, a known entry).
