@@ -309,25 +309,22 @@ the top level with channel 0 linked and empty shells in the other seven
 slots. A third run puts the full linked netlist into Verilator, where the
 channel netlist is compiled once for the eight slots and the flops start
 from random values. It writes a program and a START for all eight channels
-and checks each channel's pulse at the DAC ports. The runs below used the top-level netlist of commit 58d164a (before
-the capture reset change) and a channel netlist of that time, with a cap of
-10 GB. `make gate` was not run on the netlists of this release.
+and checks each channel's pulse at the DAC ports. The runs below used the
+netlists of the full-design row under Synthesis, with a cap of 10 GB
+(`GATE_MEMORY_GB=10 make gate`).
 
 | Check | Netlist | Result | Time | Peak |
 |---|---|---|---|---|
-| reset | channel alone | pass, 0 of 29 outputs unknown | 144 s | 5.5 GB |
-| reset | full linked netlist | not run, estimated at 47.5 GB | | |
-| directed pulse | full linked netlist | not run, estimated at 47.5 GB | | |
-| reset | top level with channel 0 | pass, 0 of 35 outputs unknown | 239 s | 8.6 GB |
-| directed pulse | top level with channel 0 | pass, pulse at the DAC from 34 to 45 cycles after the START write, as on the RTL | 253 s | 8.6 GB |
-| directed pulse on eight channels, Verilator | full linked netlist (commit 0efcbf1) | fail, out of memory in Verilator at the 10 GB cap before any code was built | 327 s | 10.2 GB |
+| reset | channel alone | pass, 0 of 29 outputs unknown | 196 s | 5.5 GB |
+| reset | full linked netlist | not run, estimated at 47.8 GB | | |
+| directed pulse | full linked netlist | not run, estimated at 47.8 GB | | |
+| reset | top level with channel 0 | pass, 0 of 37 outputs unknown | 304 s | 8.7 GB |
+| directed pulse | top level with channel 0 | pass, START accepted in cycle 47 and channel 0 active from cycle 81 to 92, 34 to 45 cycles after it as on the RTL | 318 s | 8.7 GB |
+| directed pulse on eight channels, Verilator | full linked netlist | fail, out of memory in Verilator at the 10 GB cap before any code was built | 116 s | 10.2 GB |
 
-The runs of the full netlist count as failed when they cannot run. The
-Verilator row was run on its own with a cap of 10 GB, and the Icarus rows
-come from the earlier run, which closed with 3 passed and 2 failed. With the
-Verilator run added, `make gate` will close with 3 passed and 3 failed on
-these netlists, but it has not been run whole since. The eight-channel
-testbench passes on the RTL under Verilator.
+The runs of the full netlist count as failed when they cannot run, so
+`make gate` closed with 3 passed and 3 failed. The eight-channel testbench
+passes on the RTL under Verilator.
 
 ## Known issues
 
@@ -348,12 +345,11 @@ testbench passes on the RTL under Verilator.
   `kq_stats` are laid out only at reduced sizes. So the requirement that a
   release passes `make pnr` is not met.
 * `make gate` cannot run the full linked netlist of eight channels in
-  Icarus on this 24 GB machine (estimated at 47.5 GB), and Verilator ran out
-  of memory at a 10 GB cap while reading the same netlist (commit 0efcbf1).
-  Channels 1 to 7 have not run at gate level, and their straps were checked
-  only by the netlist link. The Icarus runs used a top-level netlist from
-  before the capture reset change, and no netlist with the chip link has run
-  at gate level.
+  Icarus on this 24 GB machine (estimated at 47.8 GB), and Verilator ran out
+  of memory at a 10 GB cap while reading the same netlist. Channels 1 to 7
+  have not run at gate level, and their straps were checked only by the
+  netlist link. The chip link ran at gate level only inside the top level
+  with channel 0, through the reset check, with no link traffic.
 * The full-design timing of `make synth` is made before placement with no
   wire load, and the boundary paths of specification section 8.4 were not
   timed apart from it. The leaf nets of the reset tree are timed only in the
