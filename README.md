@@ -283,10 +283,10 @@ the flat synthesis at the slow corner without wire load.
 | Unit | Cells | State |
 |---|---|---|
 | `kq_qmc` | 32,047 | miss after two attempts. The second was killed by the out-of-memory handler at 60 % of detailed routing (8.9 GB, 2,649 open violations), and the first was stopped at the same step for memory. Best figure: setup +65.0 ps and hold +36.5 ps after global routing |
-| `kq_prog_fetch` | 4,782 | failed: detailed placement after clock-tree synthesis could not place the 4,498 hold buffers on the paths from its inputs into its two macros. `syn/config.mk` now gives it 25 % utilization, and that second attempt has not been run to its end |
-| `kq_env_host` | 2,519 | failed at pin placement: 4,906 ports need a die perimeter of 471 um, and 40 % utilization gives 103 um. `syn/config.mk` now sizes its die at 130 by 130 um, and that second attempt has not been run to its end |
-| `kq_decode` | 5,337 | failed at pin placement like `kq_env_host` (2,580 ports, 248 um of perimeter needed, 164 um given). `syn/config.mk` now sizes its die at 80 by 80 um, and that second attempt has not been run to its end |
-| `kq_errlog` | 18,351 (earlier netlist) | failed: global routing ended with congestion (GRT-0116) after 18 min, on the first attempt from the current RTL. A lower placement density is the next step and has not been tried |
+| `kq_prog_fetch` | 4,782 | miss after two attempts. Both failed in detailed placement after clock-tree synthesis, which could not place the hold buffers on the paths from its inputs into its two macros: 4,498 buffers at 40 % utilization, 5,230 buffers and 68 unplaced instances at 25 %. Best figure: no setup violation after clock-tree synthesis, on placement parasitics, before the hold repair |
+| `kq_env_host` | 2,519 | failed at pin placement on the first attempt (4,906 ports need a die perimeter of 471 um, 40 % utilization gives 103 um). The second attempt, on a die of 130 by 130 um from `syn/config.mk`, placed, built its clock tree and routed globally, and was stopped in detailed routing at 7.6 GB to leave memory for the changed units |
+| `kq_decode` | 5,337 | failed at pin placement on the first attempt like `kq_env_host` (2,580 ports, 248 um of perimeter needed, 164 um given). The second attempt, on a die of 80 by 80 um, was stopped in detailed routing (20 %, 1,862 open violations) to leave memory for the changed units |
+| `kq_errlog` | 21,259 | miss after two attempts. Global routing ended with congestion (GRT-0116) at 40 % utilization and again at 30 % (`syn/config.mk`), with 8,494 overflowing resources at 27.7 % average use. Clock-tree synthesis added 9,879 hold buffers (34.4 % of the area) on the paths from its inputs, which crowd the routing around the log slots. Best figure: no setup violation and every hold path repaired after clock-tree synthesis |
 | `kq_capture` | 20,701 (earlier netlist) | first attempt from the current RTL still in detailed routing when the work stopped |
 | `kq_mem_port` | 16,517 (earlier netlist) | not started. Its netlist changed with the shared FIFO of this release |
 | `kq_env_mix`, `kq_meas` | 24,679, 10,247 | first attempt not run to its end |
