@@ -133,12 +133,12 @@ of `make ci`. They are listed below.
 `.ci/run` installs what is missing and calls `make ci`. The chain tests
 build their own three-chip bench, which has no coverage instrumentation, so
 `make coverage` leaves them out. A run of `.ci/run` on a clean clone of
-commit 3daba9f, on an 8-core machine that was also running synthesis and
-layouts, took 34 s for lint, 56 s for elab, 676 s for the tests (152 passed,
-4 known failures), 589 s for coverage, 269 s for the 28 proofs and cover runs
-and 1,000 s for the mutants, whose time is that of the `eqy` proof of
-`env_01`. It closed with 539 passed, 0 failed. Later commits changed
-documents and a comment of the synthesis timing script only.
+commit 35c7538, on an 8-core machine that was also running layouts, took
+22 s for lint, 37 s for elab, 775 s for the tests (158 passed, 3 known
+failures), 631 s for coverage, 293 s for the 28 proofs and cover runs and
+910 s for the mutants, whose time is that of the `eqy` proof of `env_01`, 44
+minutes in all. It closed with 545 passed, 0 failed. Later commits changed
+the README only.
 
 ## Measured results
 
@@ -157,12 +157,12 @@ Each figure below names the make target and test that measured it.
 | Discriminator agreement, charge sensing, 10,000 shots | 100 % | 99.9 %, 1 LSB | `make test` (`readout_agreement`) |
 | IIR against SciPy `lfilter` on the same codes, time constants 64 and 2^20 samples | worst 0.503 LSB | 0.53125 LSB, the specification's tolerance | `make test` (`condchain_scipy`) |
 | DAC stream of a DC pulse against SciPy `lfilter` | worst 0.5006 LSB | 0.53125 LSB | `make test` (`top_dac_lfilter`) |
-| Line and branch coverage of the shipped RTL with the chip link, with no exclusions | 98.2 % of 1,655 line points, 97.8 % of 1,738 branch points | 90 % each | `make coverage` in the run of `.ci/run` under Running |
+| Line and branch coverage of the shipped RTL with the chip link, with no exclusions | 98.3 % of 1,658 line points, 97.8 % of 1,738 branch points | 90 % each | `make coverage` in the run of `.ci/run` under Running |
 | Line and branch coverage of the chip link benches alone, over the shipped files they build | 97.4 % of 156 line points, 96.5 % of 226 branch points (`rtl/link` alone 148 of 152 and 204 of 212) | 90 % each | `scripts/coverage.py link_unit link_port` |
 | Cover points of the chip link (`kq_cover_link_port`, `kq_link_chk`) in the same run | 11 of 11 hit | every point | `scripts/coverage.py link_unit link_port` |
 | Cover points of the test plan (SVA cover statements and testbench counters) | every point hit | every point | `make coverage` in the same run |
 | Proofs | 28 of 28 runs pass, proofs and the cover runs that reach the proved states. The memory port proofs are bounded at 22, 18 and 18 cycles | all | `make formal` in the same run |
-| Mutants killed | 47 of 47 active rows, 1 row waived (`env_01`, its `eqy` proof passing in 1,000 s), 8 rows left, 24 control and 24 datapath by operator among the 48 live rows | every active row, at most 2 waived, half of the rows in control logic | `make mutants` in the run of `.ci/run` under Running |
+| Mutants killed | 47 of 47 active rows, 1 row waived (`env_01`, its `eqy` proof passing in 909 s), 8 rows left, 24 control and 24 datapath by operator among the 48 live rows | every active row, at most 2 waived, half of the rows in control logic | `make mutants` in the run of `.ci/run` under Running |
 | Time base of each follower against the master's, three chips, random hops, every cycle after lock, 3 seeds | largest difference 0 cycles | 0 cycles | `make test` (`chain_lock`) |
 | Lock time, follower write to the first cycle on the master's time, ECHO_INTERVAL and BEACON_INTERVAL 256, ECHO_COUNT 4, 3 seeds | 986 to 1,005 cycles on chip 1, 1,036 to 1,078 cycles on chip 2 | none given | `make test` (`chain_lock`) |
 | Link trigger firing across chips, random SYNC programs on 1 to 8 channels, 3 seeds | first sample at *T* + L_SYNC + L_OUT on every chip, DAC streams equal to the master's in every cycle | same cycle on every chip | `make test` (`chain_sync`) |
@@ -441,6 +441,7 @@ passes on the RTL under Verilator.
 * The error log proof counts records and drops only. The rule that a waiting
   record moves in the cycle of a pop is checked by the bound checker and the
   tests. The memory port proofs never reset the port in mid-run.
-* The `eqy` proof of the waived mutant `env_01` took 935 s and 1,000 s of
-  the 1,800 s limit of `make mutants` in two runs, so a much slower machine
-  can fail that target on the time limit alone.
+* The `eqy` proof of the waived mutant `env_01` took between 909 s and
+  1,116 s of the 1,800 s limit of `make mutants` in four runs on a loaded
+  machine, so a much slower machine can fail that target on the time limit
+  alone.
