@@ -288,7 +288,7 @@ the flat synthesis at the slow corner without wire load.
 | `kq_env_host` | 2,519 | failed at pin placement on the first attempt (4,906 ports need a die perimeter of 471 um, 40 % utilization gives 103 um). The second attempt, on a die of 130 by 130 um from `syn/config.mk`, placed, built its clock tree and routed globally, and was stopped in detailed routing at 7.6 GB to leave memory for the changed units |
 | `kq_decode` | 5,337 | failed at pin placement on the first attempt like `kq_env_host` (2,580 ports, 248 um of perimeter needed, 164 um given). The second attempt, on a die of 80 by 80 um, was stopped in detailed routing (20 %, 1,862 open violations) to leave memory for the changed units |
 | `kq_errlog` | 21,259 | miss after two attempts. Global routing ended with congestion (GRT-0116) at 40 % utilization and again at 30 % (`syn/config.mk`), with 8,494 overflowing resources at 27.7 % average use. Clock-tree synthesis added 9,879 hold buffers (34.4 % of the area) on the paths from its inputs, which crowd the routing around the log slots. Best figure: no setup violation and every hold path repaired after clock-tree synthesis |
-| `kq_capture` | 21,290 | the first attempt from the current RTL was stopped in detailed routing at the end of a working day, and the second was killed by the out-of-memory handler at 90 % of detailed routing (4,753 open violations, 9.2 GB) while other layouts ran beside it. A third attempt was running when this table was written |
+| `kq_capture` | 21,290 | the first attempt from the current RTL was stopped in detailed routing before its end, and the second was killed by the out-of-memory handler at 90 % of detailed routing (4,753 open violations, 9.2 GB) while other layouts ran beside it. A third attempt was running when this table was written |
 | `kq_mem_port` | 16,628 | the first attempt failed at pin placement: 6,080 ports need a die perimeter of 584 um, and 40 % utilization gives 319 um. The second attempt, on a die of 150 by 150 um from `syn/config.mk`, was in detailed routing when this table was written |
 | `kq_env_mix`, `kq_meas` | 24,679, 10,247 | first attempt not run to its end |
 | `kq_iir_syn`, `kq_ddc`, `kq_charge_sense`, `kq_stats_syn`, `kq_env_interp` | 27,804, 17,466, 25,075, 34,416, 18,609 | not started. Slack before placement +1487.0, +607.4, +1163.1, +1245.9 and +833.6 ps |
