@@ -254,8 +254,11 @@ synthesis and the tests, so the run times are longer than on an idle one.
 Cells include the hold buffers, slack is in ps and area in um2. The source
 column names the commit of the RTL or of the netlist that was laid out, and
 "current" marks the RTL of this release. `kq_issue` was cut from the
-channel netlist of the current RTL, and `kq_barrier`, `kq_skew` and
-`kq_fir_leaf` have not changed since their commits. `kq_reset_tree` was laid
+channel netlist of the current RTL and `kq_mem_port` from a top-level
+netlist whose units are those of the current RTL, on a die of 150 by 150 um
+that its 6,080 ports need (its first attempt at 40 % utilization failed at
+pin placement). `kq_barrier`, `kq_skew` and `kq_fir_leaf` have not changed
+since their commits. `kq_reset_tree` was laid
 out with its 21 leaves, each leaf output held to 500 ps after the clock.
 
 | Unit | Source | Cells | Macros | Area | Setup WC | Hold WC | Setup BC | Hold BC | Unrouted | DRC | Time (min) | Peak (GB) | Result |
@@ -270,6 +273,7 @@ out with its 21 leaves, each leaf output held to 500 ps after the clock.
 | `kq_ro_nco` | current | 11,166 | 0 | 1226.3 | +623.3 | +46.9 | +1428.5 | +26.8 | 0 | 0 | 81.7 | 5.5 | pass |
 | `kq_issue` | current (channel netlist) | 17,186 | 0 | 2262.7 | +788.6 | +68.2 | +970.0 | +36.3 | 0 | 0 | 61.8 | 6.5 | pass |
 | `kq_reset_tree` | current | 90 | 0 | 11.8 | +290.8 | +36.8 | +404.4 | +44.5 | 0 | 0 | 7.1 | 1.1 | pass |
+| `kq_mem_port` | current (top-level netlist) | 31,632 | 0 | 3365.6 | +566.1 | +49.5 | +872.7 | +26.1 | 0 | 0 | 142.1 | 15.4 | pass |
 
 `kq_sincos` is part of `kq_nco` and serves as the quick check of the flow. It
 was routed on RTL from before the registered channel boundaries. The corner
@@ -289,7 +293,6 @@ the flat synthesis at the slow corner without wire load.
 | `kq_decode` | 5,337 | failed at pin placement on the first attempt like `kq_env_host` (2,580 ports, 248 um of perimeter needed, 164 um given). The second attempt, on a die of 80 by 80 um, was stopped in detailed routing (20 %, 1,862 open violations) to leave memory for the changed units |
 | `kq_errlog` | 21,259 | miss after two attempts. Global routing ended with congestion (GRT-0116) at 40 % utilization and again at 30 % (`syn/config.mk`), with 8,494 overflowing resources at 27.7 % average use. Clock-tree synthesis added 9,879 hold buffers (34.4 % of the area) on the paths from its inputs, which crowd the routing around the log slots. Best figure: no setup violation and every hold path repaired after clock-tree synthesis |
 | `kq_capture` | 21,290 | the first attempt from the current RTL was stopped in detailed routing before its end, and the second was killed by the out-of-memory handler at 90 % of detailed routing (4,753 open violations, 9.2 GB) while other layouts ran beside it. A third attempt was running when this table was written |
-| `kq_mem_port` | 16,628 | the first attempt failed at pin placement: 6,080 ports need a die perimeter of 584 um, and 40 % utilization gives 319 um. The second attempt, on a die of 150 by 150 um from `syn/config.mk`, was in detailed routing when this table was written |
 | `kq_env_mix`, `kq_meas` | 24,679, 10,247 | first attempt not run to its end |
 | `kq_iir_syn`, `kq_ddc`, `kq_charge_sense`, `kq_stats_syn`, `kq_env_interp` | 27,804, 17,466, 25,075, 34,416, 18,609 | not started. Slack before placement +1487.0, +607.4, +1163.1, +1245.9 and +833.6 ps |
 | `kq_nco`, `kq_env_mem`, `kq_ch_regs` | 27,330, 21,667, 7,942 | not started |
@@ -336,13 +339,13 @@ passes on the RTL under Verilator.
   least value, no trigger was late, because the test traffic does not force
   the full L_LINK_WAIT at both hops in one trigger. Lateness is shown at
   L_LINK 60 only. Most chain tests run on one or two seeds.
-* `make pnr` has passed on ten units: `kq_fir_leaf`, `kq_skew`, `kq_sincos`,
-  `kq_barrier`, and from the current RTL `kq_integrator`, `kq_ro_nco`,
-  `kq_discriminator`, `kq_link_syn`, `kq_issue` and `kq_reset_tree`.
-  `kq_qmc`, `kq_errlog` and `kq_prog_fetch` are misses after two attempts
-  each, and the other units are listed under Layout with their state. Of the
-  units whose RTL or netlist changed in this release, `kq_capture` and
-  `kq_mem_port` have no finished layout. `kq_iir` and
+* `make pnr` has passed on eleven units: `kq_fir_leaf`, `kq_skew`,
+  `kq_sincos`, `kq_barrier`, and from the current RTL `kq_integrator`,
+  `kq_ro_nco`, `kq_discriminator`, `kq_link_syn`, `kq_issue`,
+  `kq_reset_tree` and `kq_mem_port`. `kq_qmc`, `kq_errlog` and
+  `kq_prog_fetch` are misses after two attempts each, and the other units are
+  listed under Layout with their state. Of the units whose RTL or netlist
+  changed in this release, `kq_capture` has no finished layout. `kq_iir` and
   `kq_stats` are laid out only at reduced sizes. So the requirement that a
   release passes `make pnr` is not met.
 * `make gate` cannot run the full linked netlist of eight channels in
