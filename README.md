@@ -292,7 +292,7 @@ the flat synthesis at the slow corner without wire load.
 | `kq_env_host` | 2,519 | failed at pin placement on the first attempt (4,906 ports need a die perimeter of 471 um, 40 % utilization gives 103 um). The second attempt, on a die of 130 by 130 um from `syn/config.mk`, placed, built its clock tree and routed globally, and was stopped in detailed routing at 7.6 GB to leave memory for the changed units |
 | `kq_decode` | 5,337 | failed at pin placement on the first attempt like `kq_env_host` (2,580 ports, 248 um of perimeter needed, 164 um given). The second attempt, on a die of 80 by 80 um, was stopped in detailed routing (20 %, 1,862 open violations) to leave memory for the changed units |
 | `kq_errlog` | 21,259 | miss after two attempts. Global routing ended with congestion (GRT-0116) at 40 % utilization and again at 30 % (`syn/config.mk`), with 8,494 overflowing resources at 27.7 % average use. Clock-tree synthesis added 9,879 hold buffers (34.4 % of the area) on the paths from its inputs, which crowd the routing around the log slots. Best figure: no setup violation and every hold path repaired after clock-tree synthesis |
-| `kq_capture` | 21,290 | the first attempt from the current RTL was stopped in detailed routing before its end, and the second was killed by the out-of-memory handler at 90 % of detailed routing (4,753 open violations, 9.2 GB) while other layouts ran beside it. A third attempt was running when this table was written |
+| `kq_capture` | 21,290 | miss. The first attempt from the current RTL was stopped in detailed routing before its end, and the second was killed by the out-of-memory handler at 90 % of detailed routing (4,753 open violations, 9.2 GB) beside other layouts. The third routed every net with 0 DRC and failed on one hold path at BC, -1.3 ps, from the read pointer flop of the burst engine into the read address of a register-file macro of the record FIFO (50 ps macro hold time, 20.9 ps of clock skew). Best figure: 29,042 cells, setup +299.9 and +1014.3 ps, hold +72.3 ps at WC and -1.3 ps at BC, 92.8 min, 9.8 GB |
 | `kq_env_mix`, `kq_meas` | 24,679, 10,247 | first attempt not run to its end |
 | `kq_iir_syn`, `kq_ddc`, `kq_charge_sense`, `kq_stats_syn`, `kq_env_interp` | 27,804, 17,466, 25,075, 34,416, 18,609 | not started. Slack before placement +1487.0, +607.4, +1163.1, +1245.9 and +833.6 ps |
 | `kq_nco`, `kq_env_mem`, `kq_ch_regs` | 27,330, 21,667, 7,942 | not started |
@@ -345,7 +345,10 @@ passes on the RTL under Verilator.
   `kq_reset_tree` and `kq_mem_port`. `kq_qmc`, `kq_errlog` and
   `kq_prog_fetch` are misses after two attempts each, and the other units are
   listed under Layout with their state. Of the units whose RTL or netlist
-  changed in this release, `kq_capture` has no finished layout. `kq_iir` and
+  changed in this release, `kq_capture` is a miss: its third attempt routed
+  with 0 DRC and fails hold at BC by 1.3 ps on one path into a register-file
+  macro. A hold margin above the macro's hold time, or hold repair at the BC
+  corner, was not tried. `kq_iir` and
   `kq_stats` are laid out only at reduced sizes. So the requirement that a
   release passes `make pnr` is not met.
 * `make gate` cannot run the full linked netlist of eight channels in
