@@ -347,8 +347,8 @@ passes on the RTL under Verilator.
   listed under Layout with their state. Of the units whose RTL or netlist
   changed in this release, `kq_capture` is a miss: its third attempt routed
   with 0 DRC and fails hold at BC by 1.3 ps on one path into a register-file
-  macro. A hold margin above the macro's hold time, or hold repair at the BC
-  corner, was not tried. `kq_iir` and
+  macro. A larger hold margin or a hold repair at the BC corner was not
+  tried. `kq_iir` and
   `kq_stats` are laid out only at reduced sizes. So the requirement that a
   release passes `make pnr` is not met.
 * `make gate` cannot run the full linked netlist of eight channels in
