@@ -155,8 +155,14 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.55
 
 # Hold is repaired against a small margin so that BC still passes after the
-# final parasitics replace the global-route estimate.
-export HOLD_SLACK_MARGIN  = 10
+# final parasitics replace the global-route estimate. The read addresses of
+# the record FIFO in kq_capture lose more than that in this step, so the
+# margin there is larger.
+ifeq ($(KQ_TOP),kq_capture)
+  export HOLD_SLACK_MARGIN = 40
+else
+  export HOLD_SLACK_MARGIN = 10
+endif
 export SETUP_SLACK_MARGIN = 20
 
 # Hold repair after clock tree synthesis and global routing may add as many
