@@ -38,7 +38,8 @@ module kq_cap_admit_chk
   span_t                   ring_limit;
 
   // RPTR as the admission counts it, two cycles old and cleared at the drain
-  // end of a capture reset
+  // end of a capture reset. The ring size is that of the cycle judged, so a
+  // SIZE write counts from the cycle the mask takes it.
   always_ff @(posedge clk) begin
     if (!rst_n || ring_clear) begin
       rptr_q  <= '0;

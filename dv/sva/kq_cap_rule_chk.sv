@@ -77,6 +77,8 @@ module kq_cap_rule_chk
 
   count_t                   beats_offered;
   count_t                   held;
+  logic   [OffsetWidth-1:0] ring_held;
+  logic   [OffsetWidth-1:0] ring_spare;
   count_t                   ring_free;
   count_t                   limit;
   count_t                   completed;
@@ -88,7 +90,10 @@ module kq_cap_rule_chk
   assign reset_flush   = flush && reset_pending_q;
   assign beats_offered = beats_offered_q + count_t'(w_offer);
   assign held          = admitted_total_q - (beats_offered >> 1);
-  assign ring_free     = count_t'((mask >> RecordShift) - (((alloc_q - rptr_2q) & mask) >> RecordShift));
+  assign ring_held     = (alloc_q - rptr_2q) & mask;
+  assign ring_spare    = mask - OffsetWidth'(RecordBytes - 1);
+  assign ring_free     = ring_held > ring_spare ? '0 :
+      count_t'((ring_spare - ring_held) >> RecordShift);
   assign completed     = count_t'($countones(complete));
   assign header        = staged_q != '0 && !header_q && !draining;
 
@@ -144,8 +149,10 @@ module kq_cap_rule_chk
 
   default disable iff (!rst_n);
 
-  // The ring rule takes RPTR of two cycles before, except that a capture
-  // reset counts its clear of RPTR from the cycle its drain ends.
+  // The ring rule takes RPTR of two cycles before and the ring size of the
+  // cycle itself, except that a capture reset counts its clear of RPTR from
+  // the cycle its drain ends. A whole record slot stays free even when RPTR
+  // is not on a record boundary.
   a_admission :
   assert property (settled_2q |=> drop_count == DropCountWidth'($past(completed - admitted)))
   else $error("kq_cap_rule_chk: %0d records dropped, the rule drops %0d", drop_count,

@@ -19,6 +19,7 @@ module kq_cap_admit
     input logic                    accepting,
     input logic                    draining,
     input logic [ OffsetWidth-1:0] mask,
+    input logic [ OffsetWidth-1:0] mask_next,
     input logic [ OffsetWidth-1:0] rptr,
     input logic [FifoPtrWidth-1:0] read_ptr,
     input logic                    flush,
@@ -48,8 +49,8 @@ module kq_cap_admit
   localparam room_t RoomMax = '1;
   localparam count_t AllSources = count_t'(NumSources);
 
-  if (int'(RoomMax) < 3 * NumSources) begin : g_room_check
-    $error("kq_cap_admit: ring room count too narrow for two cycles of admissions");
+  if (int'(RoomMax) < NumSources) begin : g_room_check
+    $error("kq_cap_admit: ring room count too narrow for one cycle of admissions");
   end
 
   // ===========================================================================
@@ -60,10 +61,9 @@ module kq_cap_admit
   // whenever the FIFO would hold it, and the staging queue only bridges the
   // write port of one beat per cycle.
   logic   [  OffsetWidth-1:0] alloc_q;
-  logic   [  OffsetWidth-1:0] held_q;
-  room_t                      ring_room_q;
+  logic   [  OffsetWidth-1:0] rptr_q;
+  room_t                      room_q       [NumSources+1];
   count_t                     admitted_q;
-  count_t                     admitted_2q;
   logic   [ FifoPtrWidth-1:0] fifo_used;
   logic   [ FifoPtrWidth-1:0] fifo_records;
   logic   [StagePtrWidth-1:0] stage_wr;
@@ -77,16 +77,7 @@ module kq_cap_admit
   assign fifo_records  = (FifoPtrWidth'(FifoDepth) - fifo_used) >> BeatShift;
   assign stage_used    = stage_wr - stage_rd;
   assign stage_records = StagePtrWidth'(StageDepth) - stage_used;
-
-  // The ring count lags the allocation by two cycles, so the records taken in
-  // those cycles are subtracted here.
-  always_comb begin
-    if (ring_room_q < room_t'(admitted_q) + room_t'(admitted_2q)) begin
-      ring_room = '0;
-    end else begin
-      ring_room = ring_room_q - room_t'(admitted_q) - room_t'(admitted_2q);
-    end
-  end
+  assign ring_room     = room_q[admitted_q];
 
   always_comb begin
     limit = accepting ? AllSources : '0;
@@ -124,37 +115,55 @@ module kq_cap_admit
 
   assign admitted = count_t'($countones(admit));
 
-  // The ring keeps one record slot free, so a full ring never shows WPTR equal
-  // to RPTR. RPTR reads zero only from the cycle after a capture reset's
-  // flush, so the flush counts the ring as empty itself and the first cycle
-  // of admission sees the cleared RPTR.
+  // ===========================================================================
+  // Ring room of the next cycle
+  // ===========================================================================
+
+  // The room of cycle t is that of its own allocation against RPTR of t - 2,
+  // modulo the ring size of t. Only the count admitted in t - 1 is unknown a
+  // cycle ahead, so a room is registered for every count and the count picks
+  // one. The ring keeps one record slot free, so a full ring never shows WPTR
+  // equal to RPTR, and an allocation equal to RPTR is an empty ring.
+  logic  [OffsetWidth-1:0] next_alloc   [NumSources+1];
+  logic  [OffsetWidth-1:0] free_less_one[NumSources+1];
+  logic  [  OffsetWidth:0] free_slots   [NumSources+1];
+  room_t                   room_next    [NumSources+1];
+
+  always_comb begin
+    for (int k = 0; k <= NumSources; k++) begin
+      next_alloc[k]    = (alloc_q + (OffsetWidth'(k) << RecordShift)) & mask;
+      free_less_one[k] = (rptr_q + ~next_alloc[k]) & mask_next;
+      free_slots[k]    = ({1'b0, free_less_one[k]} + 1'b1) >> RecordShift;
+      if (free_slots[k] == '0) begin
+        room_next[k] = '0;
+      end else if (free_slots[k] > (OffsetWidth + 1)'(RoomMax) + 1'b1) begin
+        room_next[k] = RoomMax;
+      end else begin
+        room_next[k] = room_t'(free_slots[k] - 1'b1);
+      end
+    end
+  end
+
+  // RPTR reads zero only from the cycle after the flush of a capture reset,
+  // so its copy is cleared by the flush itself. Records are refused in the
+  // cycle after any flush, whose room still follows the old allocation.
   logic [OffsetWidth-1:0] alloc_base;
-  logic [  OffsetWidth:0] ring_free;
 
   assign alloc_base = flush ? flush_offset : alloc_q;
-  assign ring_free  = {1'b0, mask} - OffsetWidth'(RecordBytes - 1) - {1'b0, held_q};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      alloc_q     <= '0;
-      held_q      <= '0;
-      ring_room_q <= '0;
-      admitted_q  <= '0;
-      admitted_2q <= '0;
-      alloc_ptr   <= '0;
-      drop_count  <= '0;
+      alloc_q    <= '0;
+      rptr_q     <= '0;
+      room_q     <= '{default: '0};
+      admitted_q <= '0;
+      alloc_ptr  <= '0;
+      drop_count <= '0;
     end else begin
-      alloc_q     <= (alloc_base + (OffsetWidth'(admitted) << RecordShift)) & mask;
-      held_q      <= ring_clear ? '0 : (alloc_base - rptr) & mask;
-      admitted_q  <= admitted;
-      admitted_2q <= admitted_q;
-      if (ring_free[OffsetWidth]) begin
-        ring_room_q <= '0;
-      end else if ((ring_free >> RecordShift) > (OffsetWidth + 1)'(RoomMax)) begin
-        ring_room_q <= RoomMax;
-      end else begin
-        ring_room_q <= room_t'(ring_free >> RecordShift);
-      end
+      alloc_q    <= (alloc_base + (OffsetWidth'(admitted) << RecordShift)) & mask;
+      rptr_q     <= ring_clear ? '0 : rptr;
+      room_q     <= room_next;
+      admitted_q <= admitted;
       if (flush) begin
         alloc_ptr <= '0;
       end else begin

@@ -23,6 +23,7 @@ module kq_cap_regs
     output logic [ EnableWidth-1:0] enable,
     output logic [CapAddrWidth-1:0] base,
     output logic [ OffsetWidth-1:0] mask,
+    output logic [ OffsetWidth-1:0] mask_next,
     output logic [ OffsetWidth-1:0] rptr,
     output logic [RegDataWidth-1:0] threshold,
 
@@ -111,10 +112,16 @@ module kq_cap_regs
 
   logic enable_rise;
   logic drops_clear;
+  logic size_write;
 
   assign enable_rise = write_ok && (word == WordCtrl) && (enable == '0) &&
       (regs.wdata[EnableWidth-1:0] != '0);
   assign drops_clear = write_ok && (word == WordDrops);
+  assign size_write  = write_ok && (word == WordSize);
+
+  // The admission judges a record with the ring size of its own cycle, so it
+  // takes the mask a cycle early.
+  assign mask_next = size_write ? ring_mask(size_new) : mask;
 
   // A capture reset empties the ring at the end of its drain, in the cycle
   // WPTR is cleared. Writes are refused while the drain runs, so no RPTR
@@ -128,6 +135,7 @@ module kq_cap_regs
       rptr      <= '0;
       threshold <= '0;
     end else begin
+      mask <= mask_next;
       if (ring_clear) begin
         rptr <= '0;
       end
@@ -136,10 +144,7 @@ module kq_cap_regs
           WordCtrl:      enable <= regs.wdata[EnableWidth-1:0];
           WordBaseLo:    base[OffsetWidth-1:0] <= regs.wdata;
           WordBaseHi:    base[CapAddrWidth-1:OffsetWidth] <= regs.wdata[BaseHiWidth-1:0];
-          WordSize: begin
-            size_q <= size_new;
-            mask   <= ring_mask(size_new);
-          end
+          WordSize:      size_q <= size_new;
           WordRptr:      rptr <= regs.wdata;
           WordThreshold: threshold <= regs.wdata;
           default:       ;

@@ -65,6 +65,7 @@ module kq_capture
   logic [   EnableWidth-1:0] enable;
   logic [  CapAddrWidth-1:0] base;
   logic [   OffsetWidth-1:0] mask;
+  logic [   OffsetWidth-1:0] mask_next;
   logic [   OffsetWidth-1:0] rptr;
   logic [  RegDataWidth-1:0] threshold;
   logic [   OffsetWidth-1:0] wptr;
@@ -90,6 +91,7 @@ module kq_capture
       .enable       (enable),
       .base         (base),
       .mask         (mask),
+      .mask_next    (mask_next),
       .rptr         (rptr),
       .threshold    (threshold),
       .capture_reset(capture_reset),
@@ -178,6 +180,7 @@ module kq_capture
       .accepting   (accepting),
       .draining    (draining),
       .mask        (mask),
+      .mask_next   (mask_next),
       .rptr        (rptr),
       .read_ptr    (read_ptr),
       .flush       (flush),
