@@ -192,6 +192,7 @@ module kq_capture_tb;
   int                               reset_offers = 0;
   longint                           response_cycles     [         $];
   longint                           command_cycles      [         $];
+  longint                           last_write_cycle;
 
   // ===========================================================================
   // Testbench methods
@@ -1055,6 +1056,176 @@ module kq_capture_tb;
       end
     endtask
 
+    // The write is on the register port in the given cycle of the time base,
+    // where kq_cap_regs judges it.
+    static task automatic write_reg_at(longint cycle, logic [7:0] offset, logic [31:0] data);
+      @(negedge clk);
+      if (longint'(now) >= cycle - 1) begin
+        fail($sformatf("write of offset %h planned for past cycle %0d", offset, cycle));
+      end
+      while (longint'(now) < cycle - 1) @(negedge clk);
+      @(posedge clk);
+      write_reg(offset, data);
+      if (last_write_cycle != cycle) begin
+        fail($sformatf("write of offset %h in cycle %0d, planned for %0d", offset,
+                       last_write_cycle, cycle));
+      end
+    endtask
+
+    // Removes the record planned last on a stream, which the ring rule drops.
+    static function automatic void unplan_last(int stream);
+      void'(expected[stream].pop_back());
+      void'(expected_info[stream].pop_back());
+    endfunction
+
+    // RPTR is written on an empty ring in cycle W while results of input 0
+    // complete around it. RPTR counts from W + 3, so the records admitted in
+    // W + 1 and W + 2 lie before it and a later record can land on RPTR
+    // itself. Each record is judged at its own allocation against RPTR of two
+    // cycles before, with a whole slot left behind it.
+    static task automatic test_rptr_near();
+      localparam int Cases = 6;
+      localparam int Shots = 6;
+
+      int      rptr_values [Cases];
+      int      shot_cycles [Cases] [Shots];
+      record_t probe;
+      int      stream;
+      longint  write_cycle;
+      longint  alloc;
+      longint  rptr;
+      longint  free_bytes;
+      int      dropped;
+
+      rptr_values = '{'h040, 'h060, 'h020, 'h050, 'h090, 'h0c0};
+      shot_cycles = '{
+          '{-1, 2, 3, 4, 5, 6},
+          '{-1, 1, 2, 3, 4, 5},
+          '{-1, 2, 3, 4, 5, 6},
+          '{-1, 2, 3, 4, 5, 6},
+          '{-1, 2, 3, 4, 5, 6},
+          '{-2, -1, 1, 2, 3, 4}
+      };
+      probe.kind        = KindResult;
+      probe.input_index = 0;
+      stream            = stream_of(probe);
+
+      configure(random_base(MinSizeLog2), MinSizeLog2, 3'(1 << CtrlResultBit));
+      for (int index = 0; index < Cases; index++) begin
+        capture_reset();
+        clear_model();
+        step(SettleCycles);
+        start_phase();
+
+        // Ring rule
+        write_cycle = longint'(now) + 16;
+        alloc       = 0;
+        dropped     = 0;
+        for (int shot = 0; shot < Shots; shot++) begin
+          longint cycle;
+
+          cycle = write_cycle + shot_cycles[index][shot];
+          rptr = cycle >= write_cycle + 3 ? longint'(rptr_values[index]) : 0;
+          free_bytes = ring_distance(alloc, rptr, MinSizeLog2);
+          if (free_bytes == 0) free_bytes = ring_bytes(MinSizeLog2);
+          plan_shot(0, cycle);
+          if (free_bytes >= 2 * RecordBytes) begin
+            alloc += RecordBytes;
+          end else begin
+            unplan_last(stream);
+            dropped++;
+          end
+        end
+
+        write_reg_at(write_cycle, CapRptr, 32'(rptr_values[index]));
+        skipped = dropped;
+        finish_phase($sformatf("RPTR %h written among admissions", rptr_values[index]), 1'b0,
+                     dropped, dropped != 0 ? StatusIdle | StatusOverflow : StatusIdle,
+                     dropped != 0 ? 1 : 0, 0);
+        if (checked_to != alloc) begin
+          fail($sformatf("RPTR %h written among admissions: WPTR %h, expected %h",
+                         rptr_values[index], checked_to, alloc));
+        end
+      end
+    endtask
+
+    // SIZE goes from 64 KB to 4 KB in cycle W while the engine is idle and
+    // holds records that were never read. Both inputs complete a result in W
+    // and in the three cycles after it, with the ring nearly full under the
+    // new size. The records held are undefined after the write, so only the
+    // drop count is compared, against the ring rule with the size of each
+    // record's own cycle. A capture in the 4 KB ring follows a capture reset.
+    static task automatic test_size_held();
+      localparam int OldSizeLog2 = 16;
+      localparam int Completions = 4;
+
+      longint        start;
+      longint        write_cycle;
+      longint        alloc;
+      longint        free_bytes;
+      int            size_log2;
+      int            dropped;
+      logic   [31:0] drops;
+
+      for (int held = 122; held <= 128; held++) begin
+        configure(random_base(OldSizeLog2), OldSizeLog2, 3'(1 << CtrlResultBit));
+        start_phase();
+        start = longint'(now) + 8;
+        for (int record = 0; record < held; record++) begin
+          plan_shot(record % NumInputs, start + 2 * record);
+        end
+        finish_phase($sformatf("%0d records before the SIZE write", held), 1'b0, 0, StatusIdle,
+                     0, 0);
+
+        // Ring rule
+        start_phase();
+        write_cycle = longint'(now) + 16;
+        alloc       = longint'(held) * RecordBytes;
+        dropped     = 0;
+        for (int cycle = 0; cycle < Completions; cycle++) begin
+          size_log2 = cycle >= 1 ? MinSizeLog2 : OldSizeLog2;
+          for (int input_index = 0; input_index < NumInputs; input_index++) begin
+            plan_shot(input_index, write_cycle + cycle);
+            free_bytes = ring_distance(alloc, 0, size_log2);
+            if (free_bytes == 0) free_bytes = ring_bytes(size_log2);
+            if (free_bytes >= 2 * RecordBytes) begin
+              alloc += RecordBytes;
+            end else begin
+              dropped++;
+            end
+          end
+        end
+        for (int stream = 0; stream < NumStreams; stream++) begin
+          expected[stream].delete();
+          expected_info[stream].delete();
+        end
+
+        write_reg_at(write_cycle, CapSize, 32'(MinSizeLog2));
+        wait_plans();
+        wait_idle();
+        read_reg(CapDrops, drops);
+        if (drops != 32'(dropped)) begin
+          fail($sformatf("SIZE written with %0d records held: DROPS %0d, the ring rule drops %0d",
+                         held, drops, dropped));
+        end
+        check_events(dropped != 0 ? 1 : 0, 0);
+
+        // Next capture in the new ring
+        step(10);
+        capture_reset();
+        shadow_size = MinSizeLog2;
+        u_memory.window_bytes = ring_bytes(MinSizeLog2);
+        u_memory.memory.delete();
+        clear_model();
+        start_phase();
+        start = longint'(now) + 8;
+        for (int record = 0; record < 8; record++) begin
+          plan_shot(record % NumInputs, start + 2 * record);
+        end
+        finish_phase("4 KB ring after the SIZE write", 1'b0, 0, StatusIdle, 0, 0);
+      end
+    endtask
+
     // rst_n falls in the cycle the slave offers a held response, for one to
     // three cycles. The monitor checks BREADY against rst_n in every cycle.
     static task automatic test_reset_with_response();
@@ -1622,6 +1793,7 @@ module kq_capture_tb;
       if (reg_bus.valid && reg_bus.write && reg_bus.addr[7:0] == CapCmd) begin
         command_cycles.push_back(longint'(now));
       end
+      if (reg_bus.valid && reg_bus.write) last_write_cycle = longint'(now);
       if (wvalid && wready) begin
         if (wstrb != '0 && wstrb != '1) begin
           bench::fail($sformatf("W beat with partial strobe %h", wstrb));
@@ -1713,6 +1885,8 @@ module kq_capture_tb;
         bench::test_wrap();
         bench::test_full();
         bench::test_rptr_ahead();
+        bench::test_rptr_near();
+        bench::test_size_held();
         bench::test_record_burst();
         bench::test_fifo_overflow();
         bench::test_write_error($urandom_range(1) != 0 ? RespSlvErr : RespDecErr,
