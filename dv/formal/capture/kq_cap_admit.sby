@@ -1,10 +1,12 @@
 # kq_cap_admit: no record is allocated over unread ring data (one record slot
-# stays free, with RPTR as the admission counts it), the FIFO and the staging
-# queue never overflow, and every completed record is admitted or counted as
-# dropped.
+# stays free, with RPTR as the admission counts it and the ring size of the
+# cycle), the ring room while records are taken is exactly that of the ring
+# rule, the FIFO and the staging queue never overflow, and every completed
+# record is admitted or counted as dropped.
 # Unbounded proof by k-induction (smtbmc yices, induction depth 6), ring sizes
-# 4 KB to 64 KB, four record sources, any RPTR value in any cycle, flushes of
-# an error stop and of a capture reset, also in the first cycle of a drain.
+# 4 KB to 64 KB with SIZE written in any cycle, four record sources, any RPTR
+# value in any cycle, flushes of an error stop and of a capture reset, also in
+# the first cycle of a drain.
 
 [options]
 mode prove

@@ -27,6 +27,7 @@ module kq_cap_admit_formal
   logic [DropCountWidth-1:0] drop_count;
   logic                      queued;
   logic [   OffsetWidth-1:0] mask;
+  logic [   OffsetWidth-1:0] mask_next;
   logic [   OffsetWidth-1:0] rptr;
   logic [  FifoPtrWidth-1:0] read_ptr;
   logic [   OffsetWidth-1:0] flush_offset;
@@ -47,6 +48,7 @@ module kq_cap_admit_formal
       .accepting   (accepting),
       .draining    (draining),
       .mask        (mask),
+      .mask_next   (mask_next),
       .rptr        (rptr),
       .read_ptr    (read_ptr),
       .flush       (flush),
@@ -68,19 +70,21 @@ module kq_cap_admit_formal
   // committed write pointer follows it. A drain flush returns the allocation
   // to the committed pointer, and the flush of a capture reset clears both.
   // The host writes RPTR with any value in any cycle, and the capture reset
-  // clears it after its flush.
+  // clears it after its flush. SIZE takes any value from 4 KB to 64 KB in any
+  // cycle, with the mask register one cycle behind it as in kq_cap_regs.
   logic  [OffsetWidth-1:0] alloc;
   logic  [OffsetWidth-1:0] alloc_next;
   logic  [OffsetWidth-1:0] wptr;
   logic  [OffsetWidth-1:0] held;
-  logic  [OffsetWidth-1:0] held_q;
   logic  [OffsetWidth-1:0] uncommitted;
   logic  [OffsetWidth-1:0] rptr_q;
   logic  [OffsetWidth-1:0] rptr_2q;
   logic  [OffsetWidth-1:0] counted;
   span_t                   ring_limit;
+  span_t                   rule_slots;
+  logic  [            3:0] rule_room;
 
-  assign mask = ring_mask(size);
+  assign mask_next = ring_mask(size);
   assign held = (alloc - rptr) & mask;
   assign uncommitted = (alloc - wptr) & mask;
   assign flush_offset = ring_clear ? '0 : wptr;
@@ -89,23 +93,32 @@ module kq_cap_admit_formal
   assign counted = (alloc - rptr_2q) & mask;
   assign ring_limit = span_t'(mask) + 1'b1 - span_t'(RecordBytes);
 
+  // Room by the ring rule, capped at the width of the count
+  assign rule_slots = (span_t'(mask) + 1'b1 - span_t'(counted)) >> RecordShift;
+  always_comb begin
+    if (rule_slots == '0) begin
+      rule_room = '0;
+    end else if (rule_slots > span_t'(16)) begin
+      rule_room = 4'd15;
+    end else begin
+      rule_room = 4'(rule_slots - 1'b1);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      mask     <= ring_mask(SizeWidth'(SizeMin));
       alloc    <= '0;
       wptr     <= '0;
       rptr     <= '0;
       read_ptr <= '0;
     end else begin
+      mask     <= mask_next;
       alloc    <= alloc_next;
       wptr     <= flush ? flush_offset : (wptr + (wptr_step << RecordShift)) & mask;
       rptr     <= ring_clear ? '0 : rptr_write;
       read_ptr <= flush ? '0 : read_ptr + FifoPtrWidth'(read_step);
     end
-  end
-
-  // Offsets held after the allocation of the cycle before
-  always_ff @(posedge clk) begin
-    held_q <= ring_clear ? '0 : ((flush ? flush_offset : alloc) - rptr) & mask;
   end
 
   // RPTR as the admission counts it
@@ -137,8 +150,7 @@ module kq_cap_admit_formal
 
   always_ff @(posedge clk) begin
     if (past_valid) begin
-      // ring size fixed while capturing, from 4 KB to 64 KB here
-      assume (size == $past(size));
+      // ring sizes from 4 KB to 64 KB here
       assume (size >= SizeWidth'(SizeMin) && size <= SizeWidth'(16));
 
       // Records are committed behind the allocation, and the FIFO is read
@@ -163,6 +175,10 @@ module kq_cap_admit_formal
 
   always_ff @(posedge clk) begin
     if (past_valid && rst_n && $past(rst_n)) begin
+      // the mask is that of a ring from 4 KB to 64 KB
+      assert (mask[SizeMin-1:0] == '1 && mask[OffsetWidth-1:16] == '0 &&
+              ((mask + 1'b1) & mask) == '0);
+
       // the engine's allocation is the reference offset
       assert (u_admit.alloc_q == alloc);
 
@@ -175,6 +191,9 @@ module kq_cap_admit_formal
       assert (!accepting || u_admit.ring_room == '0 ||
               span_t'(counted) + (span_t'(u_admit.ring_room) << RecordShift) <= ring_limit);
 
+      // nor less, so no record is dropped that the rule admits
+      assert (!accepting || u_admit.ring_room == rule_room);
+
       // the FIFO and the staging queue never overflow
       assert (FifoPtrWidth'(alloc_ptr - read_ptr) <= FifoPtrWidth'(FifoDepth));
       assert (u_admit.stage_used <= 4'(8));
@@ -184,7 +203,7 @@ module kq_cap_admit_formal
               FifoPtrWidth'(2 * u_admit.stage_used));
       assert (u_admit.write_ptr - commit_ptr == (u_admit.second_q ? FifoPtrWidth'(2) : '0));
       assert (FifoPtrWidth'(commit_ptr - read_ptr) <= FifoPtrWidth'(FifoDepth));
-      assert (u_admit.held_q == held_q);
+      assert (u_admit.rptr_q == rptr_q);
 
       // every completed record is admitted or counted as dropped
       assert (int'(drop_count) + int'(u_admit.admitted_q) == $countones($past(complete)));
@@ -192,6 +211,8 @@ module kq_cap_admit_formal
       // reachable: records held in the ring while others drop
       cover (held >= OffsetWidth'(8 * RecordBytes) && drop_count != '0);
       cover (drop_count != '0 && accepting);
+      cover (mask != $past(mask) && held >= OffsetWidth'(8 * RecordBytes) &&
+             u_admit.admitted != '0);
     end
   end
 
