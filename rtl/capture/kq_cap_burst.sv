@@ -119,8 +119,8 @@ module kq_cap_burst
     end
   end
 
-  // The admission holds the ring count of the cycle before, so records are
-  // refused for one more cycle after a flush.
+  // The admission computes its ring room a cycle ahead, from the allocation
+  // before the flush, so records are refused for one more cycle after it.
   assign accepting     = !drain_q && !stop_q && !flush_q;
   assign flush         = finish;
   assign ring_clear    = final_reset;
