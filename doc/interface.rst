@@ -544,8 +544,8 @@ Offset   Name          Access  Reset   Description
 0x24     DROPS         WC      0       records dropped, saturating
 =======  ============  ======  ======  ======================================================
 
-BASE, SIZE and CTRL are locked (``REG_LOCKED``) while the engine is not idle
-and any CTRL enable is set. A SIZE outside 12 to 32 or a base not aligned to
+BASE and SIZE are locked (``REG_LOCKED``) while the engine is not idle, and
+CTRL while the engine is not idle and any CTRL enable is set. A SIZE outside 12 to 32 or a base not aligned to
 the size is refused (``REG_VALUE``).
 
 4 Requests that meet

@@ -1286,8 +1286,10 @@ STATUS read accepted in *C* returns the state of cycle *C* + 1.
 * Every record admitted before cycle *t* has been written and the B handshake
   of its burst took place before cycle *t*.
 
-While any CTRL enable is set, CTRL, BASE and SIZE are locked in every cycle
-in which STATUS bit 0 is clear. A write to them is judged in cycle *C* + 1.
+BASE and SIZE are locked in every cycle in which STATUS bit 0 is clear, and
+CTRL in every such cycle while any CTRL enable is set. A write to them is
+judged in cycle *C* + 1. Records admitted before the enables are cleared are
+therefore written into the ring they were admitted to.
 
 9.4.4 Drain and errors
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -479,9 +479,10 @@ bool Model::capture_write(uint32_t address, uint32_t data, RegResult* result) {
 
   const CaptureView& view = capture_view(cycle_ - LReg + 1);
   if (offset != RegCapCmd && view.draining) return refuse(ErrSoftReset);
-  const bool lockable = offset == RegCapCtrl || offset == RegCapBaseLo ||
-                        offset == RegCapBaseHi || offset == RegCapSize;
-  if (lockable && view.enabled && !view.idle) return refuse(ErrRegLocked);
+  const bool ring_setting = offset == RegCapBaseLo || offset == RegCapBaseHi ||
+                            offset == RegCapSize;
+  const bool ctrl_locked = offset == RegCapCtrl && view.enabled;
+  if ((ring_setting || ctrl_locked) && !view.idle) return refuse(ErrRegLocked);
 
   switch (offset) {
     case RegCapCtrl:

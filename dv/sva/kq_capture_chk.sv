@@ -39,6 +39,7 @@ module kq_capture_chk
     input logic [BurstPtrWidth-1:0] b_idx,
     input logic [  OffsetWidth-1:0] wptr,
     input logic [  OffsetWidth-1:0] mask,
+    input logic [ CapAddrWidth-1:0] base,
     input logic                     draining,
     input logic                     capture_reset,
     input logic                     reset_done
@@ -132,6 +133,14 @@ module kq_capture_chk
   assert property (m_axi_awvalid |-> m_axi_awsize == AxiSizeBeat && m_axi_awburst == AxiBurstIncr &&
                    m_axi_awlen < 8'(MaxBurstBeats) && m_axi_awaddr[BeatOffsetBits:0] == '0)
   else $error("kq_capture_chk: burst size, type, length or alignment wrong");
+
+  // BASE and SIZE are locked while a burst is outstanding, so every address
+  // lies in the ring that holds at its offer.
+  a_aw_in_ring :
+  assert property (m_axi_awvalid |->
+      m_axi_awaddr[CapAddrWidth-1:OffsetWidth] == base[CapAddrWidth-1:OffsetWidth] &&
+      (m_axi_awaddr[OffsetWidth-1:0] & ~mask) == (base[OffsetWidth-1:0] & ~mask))
+  else $error("kq_capture_chk: burst at %h outside the ring at %h", m_axi_awaddr, base);
 
   a_aw_4k :
   assert property (m_axi_awvalid |->
@@ -268,6 +277,7 @@ bind kq_capture kq_capture_chk u_kq_capture_chk (
     .b_idx        (u_burst.b_idx),
     .wptr         (wptr),
     .mask         (mask),
+    .base         (base),
     .draining     (draining),
     .capture_reset(capture_reset),
     .reset_done   (u_burst.final_reset)

@@ -89,9 +89,12 @@ module kq_cap_regs
     endcase
   end
 
-  assign ring_setting = word inside {WordCtrl, WordBaseLo, WordBaseHi, WordSize};
+  // BASE and SIZE stay locked until the engine is idle even with every enable
+  // clear, because records admitted before the enables fell are still
+  // planned into the ring from them.
+  assign ring_setting = word inside {WordBaseLo, WordBaseHi, WordSize};
   assign soft_reset   = draining && (word != WordCmd);
-  assign locked       = ring_setting && !idle && (enable != '0);
+  assign locked       = !idle && (ring_setting || (word == WordCtrl && enable != '0));
 
   always_comb begin
     bad_value = 1'b0;
