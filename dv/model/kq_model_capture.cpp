@@ -162,7 +162,23 @@ void Model::capture_emit(unsigned stream, CaptureRecord record, uint64_t made) {
 // of this cycle has freed its records
 void Model::capture_admit() {
   CaptureState& state = capture_;
-  const uint64_t ring = uint64_t{1} << state.size_log2;
+
+  // A SIZE write accepted in C counts for admission from C + 2, one cycle
+  // before the model applies it to the register.
+  for (const PendingWrite& write : pending_writes_) {
+    if (write.effect_cycle != cycle_ + 1 || write.address != RegCapBase + RegCapSize ||
+        !write.judged || write.refusal != ErrNone) {
+      continue;
+    }
+    const CaptureView& view = capture_view(cycle_ - 1);
+    const unsigned size_log2 = write.data & 0x3f;
+    if (view.draining || (view.enabled && !view.idle)) continue;
+    if (size_log2 < CapMinSizeLog2 || size_log2 > CapMaxSizeLog2) continue;
+    if (state.base & ((uint64_t{1} << size_log2) - 1)) continue;
+    state.admit_size_log2 = size_log2;
+  }
+
+  const uint64_t ring = uint64_t{1} << state.admit_size_log2;
   auto room = [&](uint32_t rptr) {
     return (rptr - state.admit_offset - CapRecordBytes) & (ring - 1);
   };
@@ -519,6 +535,13 @@ bool Model::capture_write(uint32_t address, uint32_t data, RegResult* result) {
       if (size_log2 < CapMinSizeLog2 || size_log2 > CapMaxSizeLog2) return refuse(ErrRegValue);
       if (state.base & ((uint64_t{1} << size_log2) - 1)) return refuse(ErrRegValue);
       state.size_log2 = size_log2;
+      state.admit_size_log2 = size_log2;
+
+      // Offsets count modulo the new size from here on.
+      const uint32_t mask = static_cast<uint32_t>((uint64_t{1} << size_log2) - 1);
+      state.wptr &= mask;
+      state.admit_offset &= mask;
+      state.next_offset &= mask;
       return true;
     }
     case RegCapRptr:

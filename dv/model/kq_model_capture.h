@@ -105,6 +105,7 @@ struct CaptureState {
   unsigned ctrl = 0;
   uint64_t base = 0;
   unsigned size_log2 = CapMinSizeLog2;
+  unsigned admit_size_log2 = CapMinSizeLog2;  // SIZE as admission counts it, from C + 2
   uint32_t rptr = 0;
   uint32_t threshold = 0;
   uint32_t drops = 0;
