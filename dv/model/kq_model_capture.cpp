@@ -124,6 +124,10 @@ void Model::capture_begin() {
       {cycle_, capture_idle_now(), state.draining || state.error_draining, state.ctrl != 0});
   while (state.views.size() > ViewHistory) state.views.pop_front();
 
+  // Bit 2 reaches the results one cycle after the other enables, so a
+  // result written in C + 1 still sees the value before the write.
+  state.results_on = (state.ctrl & 4) != 0;
+
   for (const PendingWrite& write : pending_writes_) {
     if (write.effect_cycle != cycle_ + LReg - 1 || write.address != RegCapBase + RegCapCtrl ||
         write.strobe != 0xf) {
@@ -187,7 +191,7 @@ void Model::capture_admit() {
   });
 
   for (const CaptureRecord& record : now) {
-    if (record.stream >= NumInputs && !(state.ctrl & 4)) continue;
+    if (record.stream >= NumInputs && !state.results_on) continue;
     ++state.totals.produced;
 
     // Records queued when a write error comes are thrown away uncounted.

@@ -103,6 +103,7 @@ struct CaptureTotals {
 struct CaptureState {
   // registers
   unsigned ctrl = 0;
+  bool results_on = false;  // CTRL bit 2 for the results of this cycle
   uint64_t base = 0;
   unsigned size_log2 = CapMinSizeLog2;
   uint32_t rptr = 0;
