@@ -583,6 +583,34 @@ are listed below.
        (``rst_n`` to ``s_axil_arready``). The route from a leaf flop to its
        unit is covered by the two budgets alone, because no layout of the
        whole chip exists.
+   * - RTL-29
+     - The capture admission took its ring room from the allocation and RPTR
+       of cycle *t* - 2 and subtracted the records admitted since. An RPTR
+       written between the allocations of *t* - 2 and *t* wrapped that
+       difference to a full ring, so a record that the ring rule admits was
+       dropped, counted and logged. After a SIZE write the room kept the old
+       size for two cycles, so a record could be admitted over what the new
+       size counts as unread, and the ring checkers stopped a legal run.
+     - medium
+     - The room of cycle *t* is that of the allocation of *t* against RPTR of
+       *t* - 2, modulo the ring size of *t*. It is computed a cycle ahead for
+       every count that cycle *t* - 1 can admit, and that count selects one.
+       The rule checker keeps a whole slot free for an RPTR that is not on a
+       record boundary, as the design does.
+     - ``top_cap_rptr_near``, ``top_cap_size_held``, ``top_cap_size_admit``,
+       ``capture_exact``, the ``kq_cap_admit`` proof (SIZE changed in any
+       cycle, the room asserted exact)
+   * - RTL-30
+     - BASE and SIZE were locked only while a capture enable was set. A CTRL
+       write that cleared the enables could be judged idle in the cycle in
+       which an integrated record was admitted, and a BASE or SIZE write
+       before that record was planned sent it to the new base, or outside a
+       smaller ring.
+     - medium
+     - BASE and SIZE are locked until the engine is idle, whatever the
+       enables. A bound checker requires every burst address to lie in the
+       ring of BASE and SIZE.
+     - ``top_cap_lock_idle``
 
 6 Findings on the chip link
 ===========================
