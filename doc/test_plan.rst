@@ -222,6 +222,22 @@ log records with the model, and fails on any assertion of the bound checkers.
        first drain cycle, with the record of *D* + 2 at offset 0. RPTR
        written ahead of WPTR on an empty ring, and swept around an
        admission, with the records admitted and dropped as counted from RPTR.
+   * - ``top_cap_rptr_near``
+     - RPTR written among the records admitted in the two cycles before it
+       counts (at the allocation of *t* - 2, *t* - 1 and *t*, and one slot
+       beyond), raw records one and two cycles apart, with drops, the log,
+       WPTR and every record compared.
+   * - ``top_cap_size_held``, ``top_cap_size_admit``
+     - SIZE written from 64 KB to 4 KB with 113 to 126 unread records and the
+       engine idle, then a capture reset and a capture in the new ring.
+       SIZE written while capture is enabled and idle, with records that
+       complete from *C* + 1 to *C* + 5 against a ring that the new size
+       makes nearly full.
+   * - ``top_cap_lock_idle``
+     - CTRL clearing the enables in the cycle before, of and after the
+       admission of an integrated record, with its burst held on AWREADY or
+       on its response. BASE and SIZE writes are refused until the record is
+       written, and the next capture lands at the new base.
    * - ``top_log_drops_cycle``
      - LOG_DROPS read with its sample cycle swept from *t* to *t* + 4, where
        a ``COND_LATE`` in cycle *t* finds its lane held by a full log FIFO.
