@@ -205,9 +205,10 @@ module kq_link_lock
     end
   end
 
+  // The frames of an event cycle meet the state after that cycle's change.
   assign lock_enter   = follower && state == LINK_ALIGNING && state_next == LINK_LOCKED;
   assign leave_locked = state == LINK_LOCKED && state_next != LINK_LOCKED;
-  assign locked_now   = follower && (state == LINK_LOCKED || lock_enter);
+  assign locked_now   = follower && state_next == LINK_LOCKED;
 
   // A master reads LOCKED, which is also the reset value.
   always_ff @(posedge clk) begin
@@ -225,7 +226,8 @@ module kq_link_lock
   // ===========================================================================
 
   assign echo_active = follower && state_next != LINK_DOWN;
-  assign echo_measuring = follower && state == LINK_MEASURING;
+  // A reply in the event cycle of a restart or a fall of valid takes no delay.
+  assign echo_measuring = follower && state == LINK_MEASURING && !restart && !up_fall;
   assign echo_clear = follower && (restart || up_fall || loss_code == ERR_LINK_BEACON ||
                                    loss_code == ERR_LINK_TIMEOUT);
   assign echo_cadence_restart = echo_active && (echo_interval_written ||
@@ -375,7 +377,7 @@ module kq_link_lock
   assign late_drop = up_trigger && locked_now && up_late;
   assign full_drop = up_trigger && locked_now && !up_late && events_full;
   assign deliver = up_trigger && locked_now && !up_late && !events_full;
-  assign beacon_gap = beacon_good && beacon_seq != expected;
+  assign beacon_gap = beacon_good && locked_now && beacon_seq != expected;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

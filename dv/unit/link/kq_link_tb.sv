@@ -322,23 +322,15 @@ module kq_link_tb;
     return crc;
   endfunction
 
-  // The frame is sent when the receiver's line holds idle words for the
+  // The frame can start when the receiver's line holds idle words for the
   // frame and two words after it, which the delay line already shows.
-  task automatic send_frame(int c, logic up, logic [3:0] frame_type, time_t field, word_t payload,
-                            logic bad_crc, output time_t arrival);
-    word_t words[LinkFrameWords];
-    logic  idle;
-    int    h;
-    int    delay;
-    words[0] = {12'hd5c, frame_type};
-    words[1] = field[47:32];
-    words[2] = field[31:16];
-    words[3] = field[15:0];
-    words[4] = payload;
-    words[5] = frame_crc(words) ^ (bad_crc ? 16'h0100 : 16'h0000);
-    h        = up ? c - 1 : c;
-    delay    = up ? down_delay(h) : up_delay(h);
-    idle     = 1'b0;
+  task automatic wait_line_idle(int c, logic up);
+    logic idle;
+    int   h;
+    int   delay;
+    h     = up ? c - 1 : c;
+    delay = up ? down_delay(h) : up_delay(h);
+    idle  = 1'b0;
     while (!idle) begin
       @(negedge clk);
       idle = 1'b1;
@@ -353,7 +345,18 @@ module kq_link_tb;
         idle = 1'b0;
       end
     end
-    arrival = now[c];
+  endtask
+
+  // The start word is on the receive port in the cycle of the call.
+  task automatic drive_frame(int c, logic up, logic [3:0] frame_type, time_t field, word_t payload,
+                             logic bad_crc);
+    word_t words[LinkFrameWords];
+    words[0] = {12'hd5c, frame_type};
+    words[1] = field[47:32];
+    words[2] = field[31:16];
+    words[3] = field[15:0];
+    words[4] = payload;
+    words[5] = frame_crc(words) ^ (bad_crc ? 16'h0100 : 16'h0000);
     for (int k = 0; k < LinkFrameWords; k++) begin
       if (up) begin
         up_override[c]      = 1'b1;
@@ -366,6 +369,13 @@ module kq_link_tb;
     end
     up_override[c]   = 1'b0;
     down_override[c] = 1'b0;
+  endtask
+
+  task automatic send_frame(int c, logic up, logic [3:0] frame_type, time_t field, word_t payload,
+                            logic bad_crc, output time_t arrival);
+    wait_line_idle(c, up);
+    arrival = now[c];
+    drive_frame(c, up, frame_type, field, payload, bad_crc);
   endtask
 
   // ===========================================================================
@@ -618,6 +628,216 @@ module kq_link_tb;
       end
     end
   end
+
+  // ===========================================================================
+  // Frames at a state or role change
+  // ===========================================================================
+
+  // A frame with event cycle a + L_LINK_CHECK reaches chip 2, which changes
+  // state or role in that cycle plus shift. Only a frame ahead of the change
+  // meets the old state. Valid that falls ahead of the frame's event cycle
+  // cuts the frame, and a master ignores its UP port.
+  task automatic prepare_change(string cause);
+    wait_locked(2, 5000);
+    if (cause == "to_follower") begin
+      write_reg(2, RegLinkCtrl, 0);
+    end
+    // The timeout counts from the last BEACON checked in LOCKED, which comes
+    // after the lock.
+    if (cause == "timeout") begin
+      idle_cycles(300);
+      write_reg(1, RegLinkBeaconInterval, 0);
+      idle_cycles(80);
+    end
+    idle_cycles(20);
+  endtask
+
+  task automatic make_change(string cause, time_t change);
+    if (cause == "restart") begin
+      write_reg_at(2, RegLinkCmd, 1, change);
+    end else if (cause == "rx_lost") begin
+      wait_time(2, change - LLinkValid);
+      up_valid_in[2] = 1'b0;
+    end else if (cause == "timeout") begin
+      write_reg(2, RegLinkBeaconTimeout, 32'(change - last_beacon_event[2]));
+    end else if (cause == "to_follower") begin
+      write_reg_at(2, RegLinkCtrl, 1, change);
+    end else begin
+      write_reg_at(2, RegLinkCtrl, 0, change);
+    end
+  endtask
+
+  task automatic check_change(string what, string cause, time_t change);
+    if (cause == "rx_lost") begin
+      expect_record(2, ERR_LINK_RX_LOST, LinkLaneLock, change, 0);
+    end else if (cause == "timeout") begin
+      expect_record(2, ERR_LINK_TIMEOUT, LinkLaneLock, change, 0);
+    end
+    if (cause != "to_master") begin
+      expect_equal({what, ": event cycle"}, state_event[2], change);
+    end
+  endtask
+
+  task automatic restore_change(string cause);
+    if (cause == "rx_lost") begin
+      @(negedge clk);
+      up_valid_in[2] = 1'b1;
+    end else if (cause == "timeout") begin
+      write_reg(2, RegLinkBeaconTimeout, 700);
+      write_reg(1, RegLinkBeaconInterval, 256);
+    end else if (cause == "to_master") begin
+      write_reg(2, RegLinkCtrl, 1);
+      idle_cycles(LReg);
+    end
+  endtask
+
+  task automatic trigger_at_change(string cause, int shift);
+    logic  [31:0] status;
+    logic  [31:0] drops_before;
+    logic  [31:0] drops_after;
+    logic  [ 7:0] seq;
+    time_t        arrival;
+    time_t        change;
+    time_t        target;
+    logic         forwarded;
+    logic         unlocked;
+    int           fired;
+    string        what;
+
+    what = $sformatf("TRIGGER at %s %0d", cause, shift);
+    forwarded = shift > 0 && cause != "to_follower";
+    unlocked = shift <= 0 && cause != "to_master" && !(cause == "rx_lost" && shift < 0);
+
+    prepare_change(cause);
+    read_reg(2, RegLinkStatus, status);
+    seq = status[LinkStatusSeqLsb+:8];
+    read_reg(2, RegLinkDrops, drops_before);
+    clear_monitors();
+
+    wait_line_idle(2, 1'b1);
+    arrival = now[2];
+    change  = arrival + time_t'(LLinkCheck + shift);
+    target  = arrival + 200;
+    fork
+      drive_frame(2, 1'b1, FRAME_TRIGGER, target, {seq, 8'h01}, 1'b0);
+      make_change(cause, change);
+    join
+    wait_time(2, target + 10);
+    $display("%s: TRIGGER at %0d, change in %0d", what, arrival, change);
+
+    // Forward, delivery and drop
+    fired = 0;
+    foreach (firings[2][k]) begin
+      if (firings[2][k].lines == 4'b0001) begin
+        fired++;
+        expect_equal({what, ": fire time"}, firings[2][k].at, target);
+      end
+    end
+    expect_equal({what, ": forwarded"}, count_sent(2, PortDown, FRAME_TRIGGER, arrival, now[2]),
+                 forwarded);
+    expect_equal({what, ": delivered"}, fired, forwarded);
+    expect_equal({what, ": unlocked records"}, count_records(2, ERR_LINK_UNLOCKED), unlocked);
+    if (unlocked) begin
+      expect_record(2, ERR_LINK_UNLOCKED, LinkLaneDrop, arrival + LLinkCheck, {4'b0, 4'b0001, seq});
+    end
+    expect_equal({what, ": gap records"}, count_records(2, ERR_LINK_GAP), 0);
+    read_reg(2, RegLinkDrops, drops_after);
+    expect_equal({what, ": drops"}, drops_after - drops_before, unlocked);
+    check_change(what, cause, change);
+    restore_change(cause);
+  endtask
+
+  // A good BEACON carries a sequence number five past the expected one, so
+  // only a LOCKED follower logs a gap.
+  task automatic beacon_at_change(string cause, int shift);
+    logic  [31:0] status;
+    logic  [31:0] delay;
+    logic  [ 7:0] expected;
+    logic  [ 7:0] seq;
+    time_t        arrival;
+    time_t        change;
+    logic         gap;
+    string        what;
+
+    what = $sformatf("BEACON at %s %0d", cause, shift);
+    gap  = shift > 0 && cause != "to_follower";
+
+    prepare_change(cause);
+    read_reg(2, RegLinkStatus, status);
+    expected = status[LinkStatusSeqLsb+:8];
+    seq = expected + 8'd5;
+    read_reg(2, RegLinkDelay, delay);
+    clear_monitors();
+
+    wait_line_idle(2, 1'b1);
+    arrival = now[2];
+    change  = arrival + time_t'(LLinkCheck + shift);
+    fork
+      drive_frame(2, 1'b1, FRAME_BEACON, arrival - time_t'(delay[15:0]), {seq, 8'h00}, 1'b0);
+      make_change(cause, change);
+    join
+    wait_time(2, change + 10);
+    $display("%s: BEACON at %0d, change in %0d", what, arrival, change);
+
+    expect_equal({what, ": gap records"}, count_records(2, ERR_LINK_GAP), gap);
+    if (gap) begin
+      expect_record(2, ERR_LINK_GAP, LinkLaneGap, arrival + LLinkCheck, {seq, expected});
+    end
+    expect_equal({what, ": BEACON records"}, count_records(2, ERR_LINK_BEACON), 0);
+    check_change(what, cause, change);
+    restore_change(cause);
+  endtask
+
+  // With ECHO_COUNT 1, a good ECHO_RSP in MEASURING takes the delay. The
+  // written reply has hold 0, so its RTT is the count of the requester and
+  // differs from that of the line. A reply in the event cycle of a fall of
+  // valid meets a follower in DOWN and leaves DELAY as it was.
+  task automatic reply_at_fall(int shift);
+    logic  [31:0] delay_before;
+    logic  [31:0] delay_after;
+    time_t        request;
+    time_t        arrival;
+    time_t        change;
+    logic         taken;
+    int           index;
+    string        what;
+
+    what  = $sformatf("ECHO_RSP at rx_lost %0d", shift);
+    taken = shift > 0;
+
+    wait_locked(2, 5000);
+    write_reg(2, RegLinkEchoCount, 1);
+    read_reg(2, RegLinkDelay, delay_before);
+    clear_monitors();
+    write_reg(2, RegLinkCmd, 1);
+    request = now[2];
+    index   = -1;
+    while (index < 0) begin
+      @(negedge clk);
+      index = find_sent(2, PortUp, FRAME_ECHO_REQ, request, 0);
+    end
+    idle_cycles(4);
+    wait_line_idle(2, 1'b1);
+    arrival = now[2];
+    change  = arrival + time_t'(LLinkCheck + shift);
+    fork
+      drive_frame(2, 1'b1, FRAME_ECHO_RSP, {40'h0, sent[2][PortUp][index].field[7:0]}, '0, 1'b0);
+      make_change("rx_lost", change);
+    join
+    wait_time(2, change + 10);
+    $display("%s: ECHO_RSP at %0d, change in %0d", what, arrival, change);
+
+    read_reg(2, RegLinkDelay, delay_after);
+    expect_equal({what, ": written RTT equal to that of the line"},
+                 longint'(arrival - sent[2][PortUp][index].at) == delay_before[31:16], 0);
+    expect_equal({what, ": RTT"}, delay_after[31:16],
+                 taken ? longint'(arrival - sent[2][PortUp][index].at) : delay_before[31:16]);
+    check_change(what, "rx_lost", change);
+    restore_change("rx_lost");
+    write_reg(2, RegLinkEchoCount, 2);
+  endtask
+
+  string change_causes[5] = '{"restart", "rx_lost", "timeout", "to_follower", "to_master"};
 
   initial begin
     errors = 0;
@@ -1307,6 +1527,36 @@ module kq_link_tb;
     wait_locked(2, 5000);
     @(negedge clk);
     expect_equal("chip 2 time against chip 1 after the role changes", now[2], now[1]);
+
+    // -------------------------------------------------------------------------
+    // Frames at a state or role change
+    // -------------------------------------------------------------------------
+
+    $display("TRIGGER at a lock loss");
+    foreach (change_causes[cause]) begin
+      for (int shift = -1; shift <= 1; shift++) begin
+        trigger_at_change(change_causes[cause], shift);
+      end
+    end
+
+    // A BEACON and a timeout never share an event cycle, because a good
+    // BEACON holds the timeout off.
+    $display("BEACON at a state or role change");
+    foreach (change_causes[cause]) begin
+      if (change_causes[cause] != "timeout") begin
+        for (int shift = 0; shift <= 1; shift++) begin
+          beacon_at_change(change_causes[cause], shift);
+        end
+      end
+    end
+
+    $display("ECHO_RSP at a fall of UP valid");
+    for (int shift = 0; shift <= 1; shift++) begin
+      reply_at_fall(shift);
+    end
+    wait_locked(2, 5000);
+    @(negedge clk);
+    expect_equal("chip 2 time against chip 1 after the changes", now[2], now[1]);
 
     // -------------------------------------------------------------------------
     // Unmapped offset
