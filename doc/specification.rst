@@ -1016,9 +1016,8 @@ next flop. Two groups of paths do more, by design:
   cycle they arrive.
 
 Splitting either would add a cycle to L_ANN, L_SYNC or L_BAR and so to the
-feedback latency or the trigger response. Their worst setup slack at the slow
-corner before placement is +1258.2 ps (``make synth``, full design), the
-least of any path that crosses a channel boundary.
+feedback latency or the trigger response. They hold the least setup slack of
+any path that crosses a channel boundary.
 
 9 Memories
 ==========
@@ -1254,11 +1253,12 @@ for capture.
   cycle.
 * Fewer than eight records are in the staging queue. A record counts there
   from the cycle after its admission up to the cycle its header is written.
-* A free slot stays in the ring after the record, with every record admitted
-  before it counted as written and with RPTR as it stood in cycle *t* - 2.
-  An RPTR write accepted in cycle *C* therefore counts from cycle *C* + 4.
-  The clear of RPTR by a capture reset whose drain ends in cycle *D* (section
-  9.4.4) already counts in cycle *D* + 2, the first cycle in which records are
+* A free slot stays in the ring after the record, with the ring size of
+  cycle *t*, every record admitted before it counted as written and RPTR as
+  it stood in cycle *t* - 2, all offsets taken modulo that size. An RPTR
+  write accepted in cycle *C* therefore counts from cycle *C* + 4. The clear
+  of RPTR by a capture reset whose drain ends in cycle *D* (section 9.4.4)
+  already counts in cycle *D* + 2, the first cycle in which records are
   admitted again, so those records see an empty ring.
 
 9.4.3 Bursts, WPTR and status
@@ -1289,6 +1289,12 @@ STATUS read accepted in *C* returns the state of cycle *C* + 1.
 While any CTRL enable is set, CTRL, BASE and SIZE are locked in every cycle
 in which STATUS bit 0 is clear. A write to them is judged in cycle *C* + 1.
 
+A SIZE write accepted in cycle *C* counts for admission from cycle *C* + 2.
+WPTR is taken modulo the new ring size, and a WPTR read accepted in cycle
+*C* + 2 or later returns it so. RPTR keeps the value written and counts
+modulo the ring size. The records that the ring holds when SIZE is written
+are undefined until the next capture reset.
+
 9.4.4 Drain and errors
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1296,27 +1302,30 @@ A write response other than OKAY stops the engine, and ``CAPTURE_WRITE`` is
 logged with the cycle of that response's handshake as its time. STATUS bit 1
 is set from cycle *e* + 1 of the response, accepted in *e*, that stops the
 engine. It stays set until a CMD write with bit 1 clears it, and records are
-admitted again from cycle *C* + 3 of that write once the drain has ended. A
-capture reset also clears the error stop when its drain ends in cycle *D*,
-and records are admitted again from *D* + 2 as after any capture reset. The
-capture reset command and the error stop both drain the engine: no new
-address is issued, every burst whose address was accepted is completed with
-WSTRB zero for the beats not yet sent, and every outstanding
-response is accepted before the status reports the engine idle. The drain is
-in progress from cycle *C* + 3 of a capture reset accepted in cycle *C*, or
-from cycle *e* + 1 of an error response accepted in cycle *e*, to the cycle in
-which its last address, beat and response handshakes are complete. That is
-the first cycle of the drain when nothing is outstanding, and a second
-capture reset accepted two cycles before that cycle extends the drain by one
-cycle. A response accepted during the drain never moves WPTR. The drain ends
-by discarding every record still staged or in the FIFO, without counting it as
-a drop. A capture reset whose drain ends in cycle *D* then empties the ring.
-WPTR and RPTR are both zero from cycle *D* + 1, so a read of either accepted
-in cycle *D* returns zero, and the next record admitted is written at offset 0
-of the ring. After an error stop WPTR and RPTR keep their values, and once the
-stop is cleared the engine writes the next record at WPTR. While the drain is
-in progress a write to a capture register other than CMD completes with SLVERR
-(``SOFT_RESET``).
+admitted again from cycle *C* + 3 of that write once the drain has ended. That
+write ends the stops of the responses accepted up to cycle *C* + 1. A response
+other than OKAY accepted from cycle *C* + 2 on stops the engine again,
+although its stop meets the clear in cycle *C* + 3, so no newer error is
+cleared by an older command. A capture reset also clears the error stop when
+its drain ends in cycle *D*, and records are admitted again from *D* + 2 as
+after any capture reset. The capture reset command and the error stop both
+drain the engine: no new address is issued, every burst whose address was
+accepted is completed with WSTRB zero for the beats not yet sent, and every
+outstanding response is accepted before the status reports the engine idle.
+The drain is in progress from cycle *C* + 3 of a capture reset accepted in
+cycle *C*, or from cycle *e* + 1 of an error response accepted in cycle *e*,
+to the cycle in which its last address, beat and response handshakes are
+complete. That is the first cycle of the drain when nothing is outstanding,
+and a second capture reset accepted two cycles before that cycle extends the
+drain by one cycle. A response accepted during the drain never moves WPTR. The
+drain ends by discarding every record still staged or in the FIFO, without
+counting it as a drop. A capture reset whose drain ends in cycle *D* then
+empties the ring. WPTR and RPTR are both zero from cycle *D* + 1, so a read of
+either accepted in cycle *D* returns zero, and the next record admitted is
+written at offset 0 of the ring. After an error stop WPTR and RPTR keep their
+values, and once the stop is cleared the engine writes the next record at
+WPTR. While the drain is in progress a write to a capture register other than
+CMD completes with SLVERR (``SOFT_RESET``).
 
 9.4.5 Interrupt causes
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1480,11 +1489,11 @@ lowest occupied lane when there is none above. A record that entered its lane
 in cycle *t* + 1 can be moved from cycle *t* + 2, and a record moved in cycle
 *m* is held in the FIFO from cycle *m* + 1. LOG_STATUS, LOG_INFO and the log
 cause count it from then on, so the record of an event in cycle *t* is read
-from cycle *t* + 3 at the earliest. An event that finds its lane
-still occupied increments the drop counter instead, so every event is either
-recorded or counted. A lane that is emptied in a cycle takes a new event in
-that same cycle. A sticky flag per source records that the source reported
-any event.
+from cycle *t* + 3 at the earliest. An event of cycle *t* that finds its lane
+still occupied increments the drop counter instead, which shows the drop from
+cycle *t* + 3. Every event is therefore either recorded or counted. A lane
+that is emptied in a cycle takes a new event in that same cycle. A sticky
+flag per source records that the source reported any event.
 
 11 Reset
 ========
