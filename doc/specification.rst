@@ -1304,9 +1304,8 @@ is set from cycle *e* + 1 of the response, accepted in *e*, that stops the
 engine. It stays set until a CMD write with bit 1 clears it, and records are
 admitted again from cycle *C* + 3 of that write once the drain has ended. That
 write ends the stops of the responses accepted up to cycle *C* + 1. A response
-other than OKAY accepted from cycle *C* + 2 on stops the engine again,
-although its stop meets the clear in cycle *C* + 3, so no newer error is
-cleared by an older command. A capture reset also clears the error stop when
+other than OKAY accepted from cycle *C* + 2 on stops the engine again, so no
+newer error is cleared by an older command. A capture reset also clears the error stop when
 its drain ends in cycle *D*, and records are admitted again from *D* + 2 as
 after any capture reset. The capture reset command and the error stop both
 drain the engine: no new address is issued, every burst whose address was

@@ -226,8 +226,7 @@ log records with the model, and fails on any assertion of the bound checkers.
      - LOG_DROPS read with its sample cycle swept from *t* to *t* + 4, where
        a ``COND_LATE`` in cycle *t* finds its lane held by a full log FIFO.
        Reads that sample up to *t* + 2 return the count without the drop,
-       and reads from *t* + 3 include it. It is a known failure, because the
-       model shows the drop from *t* + 2.
+       and reads from *t* + 3 include it.
    * - ``top_random``, ``top_random_ro``, ``top_random_cond``,
        ``top_random_cap``
      - Random programs on eight channels with host traffic, with readout,

@@ -140,6 +140,7 @@ void Model::reset_state() {
   log_moved_ = ~uint64_t{0};
   log_drops_ = 0;
   log_drops_add_ = 0;
+  log_drops_staged_ = 0;
   log_sticky_ = 0;
   pending_pops_ = 0;
 

@@ -652,7 +652,8 @@ class Model {
   unsigned log_pointer_ = 0;
   uint64_t log_moved_ = ~uint64_t{0};  // cycle of the arbiter's last move
   uint32_t log_drops_ = 0;
-  uint32_t log_drops_add_ = 0;  // drops of this cycle, shown from the next
+  uint32_t log_drops_add_ = 0;     // drops found in this cycle
+  uint32_t log_drops_staged_ = 0;  // drops counted in the next cycle
   unsigned log_sticky_ = 0;
   size_t pending_pops_ = 0;
 

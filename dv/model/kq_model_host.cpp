@@ -471,10 +471,11 @@ void Model::log_lane_event(unsigned lane, unsigned source, unsigned code, unsign
 // An event fills its lane in the next cycle, and the arbiter moves one
 // lane per cycle into the FIFO.
 void Model::log_advance() {
-  // A drop counts in the cycle its event finds the lane full, so a read
-  // sampled in that cycle still returns the value before it.
+  // A drop is counted one cycle after its event finds the lane full, so it
+  // shows from the third cycle after the event.
   log_drops_ = static_cast<uint32_t>(
-      std::min<uint64_t>(uint64_t{log_drops_} + log_drops_add_, 0xffffffffu));
+      std::min<uint64_t>(uint64_t{log_drops_} + log_drops_staged_, 0xffffffffu));
+  log_drops_staged_ = log_drops_add_;
   log_drops_add_ = 0;
 
   // A LOG_INFO read sampled in this cycle pops the head, and the arbiter
