@@ -513,6 +513,8 @@ class Model {
   void link_begin();
   void link_valid_events();
   void link_frame_events();
+  bool link_beacon_due() const;
+  void link_beacon_timeout();
   void link_up_frame(const LinkReceived& frame);
   void link_echo_reply(const LinkReceived& frame);
   void link_beacon(const LinkReceived& frame);

@@ -131,15 +131,13 @@ void Model::link_begin() {
   // An entry is free from the cycle in which it fires.
   link_fire();
   link_valid_events();
-  link_frame_events();
 
-  // beacon timeout
-  if (link_.follower && link_.state == LinkLocked &&
-      cycle_ - std::max(link_.last_beacon, link_.locked_since) >= link_.beacon_timeout) {
-    link_lock_event(ErrLinkTimeout, 0);
-    link_leave_locked(true);
-    link_enter_measuring(0);
-  }
+  // The timeout acts on the UP frame of its cycle, unless that frame is a
+  // good BEACON, which still counts as received in time.
+  const bool beacon_due = link_beacon_due();
+  if (!beacon_due) link_beacon_timeout();
+  link_frame_events();
+  if (beacon_due) link_beacon_timeout();
 
   link_master_edges();
   link_alignment();
@@ -184,6 +182,24 @@ void Model::link_valid_events() {
         link_.state = LinkDown;
       }
     }
+  }
+}
+
+bool Model::link_beacon_due() const {
+  for (const LinkReceived& frame : link_.ports[LinkPortUp].received) {
+    if (frame.arrival + LLinkCheck == cycle_) {
+      return frame.crc_good && frame.frame.type == FrameBeacon;
+    }
+  }
+  return false;
+}
+
+void Model::link_beacon_timeout() {
+  if (link_.follower && link_.state == LinkLocked &&
+      cycle_ - std::max(link_.last_beacon, link_.locked_since) >= link_.beacon_timeout) {
+    link_lock_event(ErrLinkTimeout, 0);
+    link_leave_locked(true);
+    link_enter_measuring(0);
   }
 }
 
