@@ -402,16 +402,19 @@ tests and what each one checks are listed below.
        cycle up to the one in which it would start, and sent whole after it.
        A LOCKED follower made master then keeps the BEACON phase of its lock.
    * - ``top_link_trigger_lost``
-     - A TRIGGER whose event cycle is that of a fall of UP valid, dropped as
-       unlocked, and one a cycle before it, sent on DOWN.
+     - A TRIGGER in the event cycle of each way a follower leaves LOCKED (a
+       fall of UP valid, a restart, a BEACON timeout, a master made
+       follower) and of a follower made master, and one a cycle before and
+       after. The DOWN words, the log, DROPS and whether a SYNC on the line
+       fires are checked.
    * - ``top_random_link``, ``top_random_link_down_trigger``
      - Random link traffic, SYNCs on link-sourced lines and host accesses, on
        a follower or a master. Seeds 1 and 3 to 8 form the first entry, and
-       seed 2 is a known issue of its own.
+       seed 2, which places a TRIGGER in the event cycle of a fall of UP
+       valid, the second.
 
-Against the RTL, ``top_link_trigger_lost`` and
-``top_random_link_down_trigger`` fail (README known issues). The other link tests pass on seeds 1 and 2, and ``top_random_link``
-on its seven seeds. The model leaves the STATUS sequence number of a
+The link tests pass on seeds 1 and 2, and ``top_random_link`` on its seven
+seeds. The model leaves the STATUS sequence number of a
 follower unchecked from its change to follower until it locks, because the
 interface leaves it free. The
 model counters ``link_align_queue_busy``
