@@ -686,3 +686,14 @@ Test Plan describes in section 2.3.
        (``LINK_TX_FULL``).
      - ``chain_edge_storm`` (lock held on every follower, drops counted and
        logged, sequence numbers equal on every chip)
+   * - LK-6
+     - A LOCKED follower handled a TRIGGER whose event cycle was also that of
+       a fall of UP valid, a restart, a BEACON timeout or a change to
+       follower as LOCKED: it sent the frame on DOWN and fired it. A BEACON
+       in such a cycle was still checked for a gap, and an echo reply in the
+       cycle of a fall of valid could take a delay.
+     - medium
+     - Every UP frame is judged with the state after the change of its
+       event cycle, as section 12.10 of the specification gives.
+     - ``top_link_trigger_lost``, ``top_random_link_down_trigger``,
+       ``link_unit``
