@@ -404,12 +404,6 @@ passes on the RTL under Verilator.
   to 115 none of them cut an open record short (counter
   `capture_raw_stream_off` at zero), so that record is checked by
   `top_cap_stream` alone.
-* A follower handles a TRIGGER frame whose event cycle is also the event
-  cycle of a fall of UP valid as LOCKED and sends the frame on DOWN, where
-  specification section 12.10 handles it as DOWN and drops it as unlocked. `top_link_trigger_lost` places the fall in that
-  cycle and one cycle later, and seed 2 of `random_link`, apart from the seven
-  passing seeds of `top_random_link`, meets it at random. Both are known
-  entries (`top_link_trigger_lost`, `top_random_link_down_trigger`).
 * The test script times a register write by the time base in which it is
   issued, so a write accepted in the first cycles after a time-base load
   cannot be placed on one chip. `top_link_align` checks a START four cycles
@@ -430,21 +424,22 @@ passes on the RTL under Verilator.
 * The master counts a TRIGGER frame in its DOWN queue until the frame's last
   word has left the port, so a trigger can be refused while the port has
   already freed the frame's slot (specification section 12.6).
-* A LOG_DROPS read that samples in cycle *t* + 2, after an event of cycle *t*
-  that finds its lane full, returns the count without that drop, and the drop
-  shows from *t* + 3 (`top_log_drops_cycle`, a known entry).
-* `top_random_link` seeds 9 and 15, outside the test list, fail on the RTL
-  before and after the link changes of this release: seed 9 like
-  `top_link_trigger_lost`, seed 15 with SYNC_BROKEN records in another order
-  than the model's. A chip that is made a follower and then a master again
+* `random_link` seed 15, outside the test list, fails: a BEACON gap marks a
+  link-sourced line broken in cycle *B*, a host clear of BROKEN acts in
+  *B* + 1, and the RTL keeps the mark and halts a waiting SYNC in *B* + 3,
+  where the model lets the clear remove it. Specification section 12.6 leaves
+  a clear and a mark that meet in one cycle set, but does not say whether a
+  clear acting in *B* + 1 meets the mark of *B*. Seeds 1 to 14 and 16 to 40
+  pass. A chip that is made a follower and then a master again
   without locking numbers its triggers on from a stale expected number, which
   the link unit testbench shows as a LINK_GAP on the next chip and which no
   top-level test compares.
-* An RPTR write that lands among records admitted in the two cycles before it
-  can make the capture engine see no room for one cycle where section 9.4.2
-  counts room, so a record can be dropped in a host race. A SIZE write while
-  the ring holds records is not specified, and the bound checker of the ring
-  room can fail in the two cycles after it. Neither case is tested.
+* A link edge from a trigger pin is judged as a master's in the cycles after
+  the edge (*E* + 1 and *E* + 2), and a TRIGGER command also in the cycle it
+  takes effect (*E*). An edge or command that meets a CTRL write changing the
+  role in those cycles can therefore be taken or ignored where the other is
+  not. Specification sections 12.6 and 12.10 do not say in which cycle the
+  role of an edge is judged, and no test places a role change there.
 * The error log proof counts records and drops only. The rule that a waiting
   record moves in the cycle of a pop is checked by the bound checker and the
   tests. The memory port proofs never reset the port in mid-run.
