@@ -317,6 +317,7 @@ module kq_link
   logic                      echo_active;
   logic                      echo_cadence_restart;
   logic                      echo_measuring;
+  logic                      echo_restart;
   logic                      echo_clear;
   logic                      echo_take;
   logic                      echo_differ;
@@ -350,6 +351,7 @@ module kq_link
       .reply_r_down_next         (reply_r_down),
       .differ_next               (echo_differ_next),
       .measuring                 (echo_measuring),
+      .restart                   (echo_restart),
       .clear_count               (echo_clear),
       .count_target              (echo_count),
       .trim                      (trim),
@@ -439,6 +441,7 @@ module kq_link
       .echo_active            (echo_active),
       .echo_cadence_restart   (echo_cadence_restart),
       .echo_measuring         (echo_measuring),
+      .echo_restart           (echo_restart),
       .echo_clear             (echo_clear),
       .events_full            (events_full),
       .events_empty           (events_empty),

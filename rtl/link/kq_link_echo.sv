@@ -38,6 +38,7 @@ module kq_link_echo
 
     // state of the follower
     input  logic                                      measuring,
+    input  logic                                      restart,
     input  logic                                      clear_count,
     input  logic        [LinkEchoCountValueWidth-1:0] count_target,
     input  logic signed [          LinkTrimWidth-1:0] trim,
@@ -152,7 +153,7 @@ module kq_link_echo
   logic                     same_as_previous;
 
   assign result           = '{rtt: reply_rtt, r_up: reply_r_up, r_down: reply_r_down};
-  assign same_as_previous = equal_count != '0 && result == previous;
+  assign same_as_previous = equal_count != '0 && !restart && result == previous;
   assign count_goal       = count_target == '0 ? CountWidth'(1) : count_target;
 
   always_comb begin
@@ -178,14 +179,19 @@ module kq_link_echo
       !reply_hold_saturated_next && reply_net_next >= 0;
   assign differ_next = reply_good_next && result_next != taken;
 
+  // A restart clears the count ahead of a reply in its event cycle, which
+  // then counts as the first result.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       equal_count <= '0;
       previous    <= '0;
+    end else if (reply_good && measuring) begin
+      equal_count <= next_count;
+      previous    <= result;
     end else if (clear_count) begin
       equal_count <= '0;
-    end else if (reply_good && (measuring || differ)) begin
-      equal_count <= measuring ? next_count : CountWidth'(1);
+    end else if (reply_good && differ) begin
+      equal_count <= CountWidth'(1);
       previous    <= result;
     end else if (abandon) begin
       equal_count <= '0;

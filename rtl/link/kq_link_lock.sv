@@ -56,6 +56,7 @@ module kq_link_lock
     output logic                      echo_active,
     output logic                      echo_cadence_restart,
     output logic                      echo_measuring,
+    output logic                      echo_restart,
     output logic                      echo_clear,
 
     // event queue
@@ -165,7 +166,13 @@ module kq_link_lock
     if (!follower) begin
       state_next = LINK_LOCKED;
     end else if (restart) begin
-      state_next = up_valid ? LINK_MEASURING : LINK_DOWN;
+      if (!up_valid) begin
+        state_next = LINK_DOWN;
+      end else if (echo_take) begin
+        state_next = LINK_ALIGNING;
+      end else begin
+        state_next = LINK_MEASURING;
+      end
     end else if (up_fall) begin
       state_next = LINK_DOWN;
       if (state != LINK_DOWN) begin
@@ -225,13 +232,16 @@ module kq_link_lock
   // Echo control
   // ===========================================================================
 
+  // A reply in the event cycle of a restart counts in MEASURING from the
+  // cleared count, and one in the event cycle of a fall of valid counts for
+  // nothing.
   assign echo_active = follower && state_next != LINK_DOWN;
-  // A reply in the event cycle of a restart or a fall of valid takes no delay.
-  assign echo_measuring = follower && state == LINK_MEASURING && !restart && !up_fall;
+  assign echo_measuring = follower && (restart ? up_valid : state == LINK_MEASURING && !up_fall);
+  assign echo_restart = follower && restart;
   assign echo_clear = follower && (restart || up_fall || loss_code == ERR_LINK_BEACON ||
                                    loss_code == ERR_LINK_TIMEOUT);
-  assign echo_cadence_restart = echo_active && (echo_interval_written ||
-      (state_next == LINK_MEASURING && (state != LINK_MEASURING || restart)));
+  assign echo_cadence_restart = echo_active && (echo_interval_written || restart ||
+      (state_next == LINK_MEASURING && state != LINK_MEASURING));
 
   // ===========================================================================
   // Alignment load, cycles a + 8 to L + 1

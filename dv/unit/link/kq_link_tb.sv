@@ -837,6 +837,113 @@ module kq_link_tb;
     write_reg(2, RegLinkEchoCount, 2);
   endtask
 
+  function automatic int count_records_at(int c, err_code_e code, time_t at);
+    int count;
+    count = 0;
+    foreach (records[c][k]) begin
+      if (records[c][k].code == code && records[c][k].at == at) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // A restart takes the follower to MEASURING with the count at zero, so a
+  // good ECHO_RSP in its event cycle is the first result and takes the delay
+  // when ECHO_COUNT is 1. A restart one cycle earlier sends a new request and
+  // abandons the one answered, and one a cycle later clears the count after
+  // the reply. With ECHO_COUNT 2 a second written reply with the same RTT
+  // answers the request sent after the restart.
+  task automatic reply_at_restart(int goal, int shift);
+    logic  [31:0] delay_before;
+    logic  [31:0] delay_after;
+    time_t        request;
+    time_t        arrival;
+    time_t        second_arrival;
+    time_t        event_cycle;
+    time_t        change;
+    time_t        rtt;
+    int           index;
+    int           second;
+    logic         first_taken;
+    logic         second_taken;
+    string        what;
+
+    what         = $sformatf("ECHO_RSP at restart %0d, ECHO_COUNT %0d", shift, goal);
+    first_taken  = goal == 1 && shift >= 0;
+    second_taken = goal == 2 && shift == 0;
+
+    wait_locked(2, 5000);
+    write_reg(2, RegLinkEchoCount, goal);
+    read_reg(2, RegLinkDelay, delay_before);
+    clear_monitors();
+    write_reg(2, RegLinkCmd, 1);
+    request = now[2];
+    index   = -1;
+    while (index < 0) begin
+      @(negedge clk);
+      index = find_sent(2, PortUp, FRAME_ECHO_REQ, request, 0);
+    end
+    idle_cycles(4);
+    wait_line_idle(2, 1'b1);
+    arrival     = now[2];
+    rtt         = arrival - sent[2][PortUp][index].at;
+    event_cycle = arrival + LLinkCheck;
+    change      = event_cycle + time_t'(shift);
+    fork
+      drive_frame(2, 1'b1, FRAME_ECHO_RSP, {40'h0, sent[2][PortUp][index].field[7:0]}, '0, 1'b0);
+      make_change("restart", change);
+    join
+    $display("%s: ECHO_RSP at %0d, restart in %0d", what, arrival, change);
+
+    // First reply
+    wait_time(2, event_cycle + 1);
+    expect_equal({what, ": state after the reply"}, state[2],
+                 first_taken ? LINK_ALIGNING : LINK_MEASURING);
+    if (shift > 0) begin
+      wait_time(2, change + 1);
+      expect_equal({what, ": state after the restart"}, state[2], LINK_MEASURING);
+    end
+    read_reg(2, RegLinkDelay, delay_after);
+    expect_equal({what, ": reply dropped"}, count_records_at(2, ERR_LINK_ECHO, event_cycle),
+                 shift < 0);
+    expect_equal({what, ": written RTT equal to that of the line"}, rtt == delay_before[31:16], 0);
+    expect_equal({what, ": RTT"}, delay_after[31:16], first_taken ? rtt : delay_before[31:16]);
+
+    // Request of the restart
+    second = -1;
+    while (second < 0) begin
+      @(negedge clk);
+      second = find_sent(2, PortUp, FRAME_ECHO_REQ, change, 0);
+    end
+    expect_equal({what, ": request start"}, sent[2][PortUp][second].at, change + LLinkPush);
+    expect_equal({what, ": request number"}, sent[2][PortUp][second].field[7:0],
+                 8'(sent[2][PortUp][index].field[7:0] + 1));
+
+    // Second reply, ahead of the line's own
+    if (goal == 2) begin
+      wait_time(2, sent[2][PortUp][second].at + rtt);
+      wait_line_idle(2, 1'b1);
+      second_arrival = now[2];
+      drive_frame(2, 1'b1, FRAME_ECHO_RSP, {40'h0, sent[2][PortUp][second].field[7:0]},
+                  16'(second_arrival - sent[2][PortUp][second].at - rtt), 1'b0);
+      wait_time(2, second_arrival + LLinkCheck + 1);
+      $display("%s: second ECHO_RSP at %0d", what, second_arrival);
+      expect_equal({what, ": state after the second reply"}, state[2],
+                   second_taken ? LINK_ALIGNING : LINK_MEASURING);
+      read_reg(2, RegLinkDelay, delay_after);
+      expect_equal({what, ": second reply dropped"}, count_records_at(
+                   2, ERR_LINK_ECHO, second_arrival + LLinkCheck), 0);
+      expect_equal({what, ": RTT after the second reply"}, delay_after[31:16],
+                   second_taken ? rtt : delay_before[31:16]);
+    end
+
+    // The written RTT is not that of the line, so the follower measures again.
+    write_reg(2, RegLinkEchoCount, 2);
+    write_reg(2, RegLinkCmd, 1);
+    idle_cycles(LReg);
+  endtask
+
   string change_causes[5] = '{"restart", "rx_lost", "timeout", "to_follower", "to_master"};
 
   initial begin
@@ -1553,6 +1660,13 @@ module kq_link_tb;
     $display("ECHO_RSP at a fall of UP valid");
     for (int shift = 0; shift <= 1; shift++) begin
       reply_at_fall(shift);
+    end
+
+    $display("ECHO_RSP at a restart");
+    for (int goal = 1; goal <= 2; goal++) begin
+      for (int shift = -1; shift <= 1; shift++) begin
+        reply_at_restart(goal, shift);
+      end
     end
     wait_locked(2, 5000);
     @(negedge clk);
