@@ -69,8 +69,13 @@ log records with the model, and fails on any assertion of the bound checkers.
        interval point. A measuring follower is made master in the same two
        cycles after an ECHO_REQ interval point. The BEACON or ECHO_REQ of
        that point must not be sent, and a port with no other frame must send
-       idle words. An
-       unmapped register offset closes the run.
+       idle words. A TRIGGER, a BEACON with a gap and an ECHO_RSP are then
+       placed in the event cycle of each way of leaving LOCKED and of a role
+       change, and one cycle before and after: in that cycle the frame meets
+       the state after the change. A written ECHO_RSP meets a restart in the
+       same three cycles with ECHO_COUNT 1 and 2, where in the event cycle
+       it is the first result after the cleared count. An unmapped register
+       offset closes the run.
    * - ``cond_cond``, ``cond_ch_regs``, ``cond_channel``
      - Conditioning chain with skew, exact zero and clip counts, the channel
        registers, program-to-DAC timing of one channel, and its link stop and
