@@ -132,13 +132,13 @@ of `make ci`. They are listed below.
 
 `.ci/run` installs what is missing and calls `make ci`. The chain tests
 build their own three-chip bench, which has no coverage instrumentation, so
-`make coverage` leaves them out. A run of `.ci/run` on a clean clone of
-commit 35c7538, on an 8-core machine that was also running layouts, took
-22 s for lint, 37 s for elab, 775 s for the tests (158 passed, 3 known
-failures), 631 s for coverage, 293 s for the 28 proofs and cover runs and
-910 s for the mutants, whose time is that of the `eqy` proof of `env_01`, 44
-minutes in all. It closed with 545 passed, 0 failed. Later commits changed
-the README only.
+`make coverage` leaves them out. A run of `.ci/run` with an empty HOME on a
+clean clone of commit 9f06429, on an 8-core machine that was also running
+synthesis and layouts, took 14 s for lint, 29 s for elab, 314 s for the tests
+(165 passed, no known failures), 327 s for coverage, 220 s for the 28 proofs
+and cover runs and 382 s for the mutants, whose time is that of the `eqy`
+proof of `env_01`, 22 minutes in all. It closed with 552 passed, 0 failed.
+Later commits change the README only.
 
 ## Measured results
 
@@ -157,12 +157,12 @@ Each figure below names the make target and test that measured it.
 | Discriminator agreement, charge sensing, 10,000 shots | 100 % | 99.9 %, 1 LSB | `make test` (`readout_agreement`) |
 | IIR against SciPy `lfilter` on the same codes, time constants 64 and 2^20 samples | worst 0.503 LSB | 0.53125 LSB, the specification's tolerance | `make test` (`condchain_scipy`) |
 | DAC stream of a DC pulse against SciPy `lfilter` | worst 0.5006 LSB | 0.53125 LSB | `make test` (`top_dac_lfilter`) |
-| Line and branch coverage of the shipped RTL with the chip link, with no exclusions | 98.3 % of 1,658 line points, 97.8 % of 1,738 branch points | 90 % each | `make coverage` in the run of `.ci/run` under Running |
+| Line and branch coverage of the shipped RTL with the chip link, with no exclusions | 98.3 % of 1,663 line points, 97.8 % of 1,734 branch points | 90 % each | `make coverage` in the run of `.ci/run` under Running |
 | Line and branch coverage of the chip link benches alone, over the shipped files they build | 97.4 % of 156 line points, 96.5 % of 226 branch points (`rtl/link` alone 148 of 152 and 204 of 212) | 90 % each | `scripts/coverage.py link_unit link_port` |
 | Cover points of the chip link (`kq_cover_link_port`, `kq_link_chk`) in the same run | 11 of 11 hit | every point | `scripts/coverage.py link_unit link_port` |
 | Cover points of the test plan (SVA cover statements and testbench counters) | every point hit | every point | `make coverage` in the same run |
 | Proofs | 28 of 28 runs pass, proofs and the cover runs that reach the proved states. The memory port proofs are bounded at 22, 18 and 18 cycles | all | `make formal` in the same run |
-| Mutants killed | 47 of 47 active rows, 1 row waived (`env_01`, its `eqy` proof passing in 909 s), 8 rows left, 24 control and 24 datapath by operator among the 48 live rows | every active row, at most 2 waived, half of the rows in control logic | `make mutants` in the run of `.ci/run` under Running |
+| Mutants killed | 47 of 47 active rows, 1 row waived (`env_01`, its `eqy` proof passing in 382 s), 8 rows left, 24 control and 24 datapath by operator among the 48 live rows | every active row, at most 2 waived, half of the rows in control logic | `make mutants` in the run of `.ci/run` under Running |
 | Time base of each follower against the master's, three chips, random hops, every cycle after lock, 3 seeds | largest difference 0 cycles | 0 cycles | `make test` (`chain_lock`) |
 | Lock time, follower write to the first cycle on the master's time, ECHO_INTERVAL and BEACON_INTERVAL 256, ECHO_COUNT 4, 3 seeds | 986 to 1,005 cycles on chip 1, 1,036 to 1,078 cycles on chip 2 | none given | `make test` (`chain_lock`) |
 | Link trigger firing across chips, random SYNC programs on 1 to 8 channels, 3 seeds | first sample at *T* + L_SYNC + L_OUT on every chip, DAC streams equal to the master's in every cycle | same cycle on every chip | `make test` (`chain_sync`) |
@@ -194,7 +194,7 @@ interface ports are flat ports.
 | `make synth` | worst path between a channel and a shared unit, same run | | +1198.4 ps (`kq_issue` RDO announcement to the arbitration) | | |
 | `make synth` | reset tree, same run: 2,906 endpoints from the pin and the tree's flops | | +921.0 ps (`rst_n` through the port gate to `s_axil_arready`) | 0 | |
 | `make synth SYN_TOP=kq_channel` | one channel, current RTL | 535,857 | +725.0 ps (FIR leaf partial sum) | 0 of 22,927 | 2 h 07 min, 1.9 GB |
-| `make synth SYN_TOP=kq_link_syn` | chip link alone, before the frame drops of this release | 10,641 | +1220.6 ps (time base into the master's trigger target) | 0 of 2,203 | 2 min, 0.2 GB |
+| `make synth SYN_TOP=kq_link_syn` | chip link alone, current RTL | 11,293 | +1185.8 ps (time base into the master's trigger target) | 0 of 2,203 | 38 s, 0.2 GB |
 | `make synth SYN_TOP=kq_env_interp` | envelope interpolator | 18,609 | +833.6 ps | 0 | 8 min, 0.2 GB |
 | `make synth SYN_TOP=kq_env_mix` | envelope mixer and slew limiter | 24,679 | +596.6 ps | 0 | 18 min, 0.2 GB |
 | `make synth SYN_TOP=kq_link_port` | one link port | 2,379 | +1610 ps (time base to the transmit CRC) | 0 | |
@@ -268,7 +268,7 @@ out with its 21 leaves, each leaf output held to 500 ps after the clock.
 | `kq_fir_leaf` | 0bae760 | 38,784 | 0 | 4520.3 | +280.0 | +135.9 | +1296.7 | +43.8 | 0 | 0 | 166.9 | 11.2 | pass |
 | `kq_integrator` | current | 2,701 | 0 | 280.4 | +597.4 | +31.0 | +1432.2 | +10.7 | 0 | 0 | 26.7 | 2.9 | pass |
 | `kq_barrier` | 0efcbf1 | 6,379 | 0 | 755.0 | +1664.1 | +43.4 | +1872.7 | +16.6 | 0 | 0 | 72.1 | 3.6 | pass |
-| `kq_link_syn` | current | 13,571 | 0 | 1850.7 | +681.8 | +51.2 | +1488.4 | +23.3 | 0 | 0 | 64.1 | 6.0 | pass |
+| `kq_link_syn` | current | 13,264 | 0 | 1816.0 | +809.8 | +63.2 | +1546.8 | +30.5 | 0 | 0 | 21.5 | 6.0 | pass |
 | `kq_discriminator` | current | 13,527 | 0 | 1568.4 | +654.9 | +58.5 | +1457.6 | +18.7 | 0 | 0 | 59.3 | 5.4 | pass |
 | `kq_ro_nco` | current | 11,166 | 0 | 1226.3 | +623.3 | +46.9 | +1428.5 | +26.8 | 0 | 0 | 81.7 | 5.5 | pass |
 | `kq_issue` | current (channel netlist) | 17,186 | 0 | 2262.7 | +788.6 | +68.2 | +970.0 | +36.3 | 0 | 0 | 61.8 | 6.5 | pass |
@@ -443,7 +443,7 @@ passes on the RTL under Verilator.
 * The error log proof counts records and drops only. The rule that a waiting
   record moves in the cycle of a pop is checked by the bound checker and the
   tests. The memory port proofs never reset the port in mid-run.
-* The `eqy` proof of the waived mutant `env_01` took between 909 s and
-  1,116 s of the 1,800 s limit of `make mutants` in four runs on a loaded
+* The `eqy` proof of the waived mutant `env_01` took between 382 s and
+  1,116 s of the 1,800 s limit of `make mutants` in five runs on a loaded
   machine, so a much slower machine can fail that target on the time limit
   alone.
