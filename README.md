@@ -181,19 +181,17 @@ units behind them. Only the leaf nets, from a leaf flop to the flops of its
 unit, are left out, because they have no buffer tree before placement. The
 layout of each unit times that net from its `rst_n` port (see Layout). The
 table below lists the runs. The full-design run took the channel netlist of
-the channel-alone row and a top-level netlist of the current RTL. Later
-commits change no synthesized logic: a package constant read only by the
-bound checkers and the register header check, a comment, and layout
-settings. The chip link is timed inside the full design
+the channel-alone row and a top-level netlist of the current RTL. The chip
+link is timed inside the full design
 and was also synthesized alone through its wrapper `kq_link_syn`, in which its
 interface ports are flat ports.
 
 | Run | Netlist | Cells | Worst setup slack | Endpoints below zero | Wall time, peak memory |
 |---|---|---|---|---|---|
-| `make synth` | full design, 8 channels linked, current RTL | 4,623,319 | +725.0 ps (FIR leaf partial sum) | 0 of 218,404 | 55 min with the channel build kept (top level 41 min, 1.0 GB), 12.2 GB and 14 min in the timing run |
+| `make synth` | full design, 8 channels linked, current RTL | 4,624,796 | +725.0 ps (FIR leaf partial sum) | 0 of 218,418 | 39 min with the channel build kept (top level 32 min, 1.1 GB), 11.9 GB and 7 min in the timing run |
 | `make synth` | worst path between a channel and a shared unit, same run | | +1198.4 ps (`kq_issue` RDO announcement to the arbitration) | | |
 | `make synth` | reset tree, same run: 2,906 endpoints from the pin and the tree's flops | | +921.0 ps (`rst_n` through the port gate to `s_axil_arready`) | 0 | |
-| `make synth SYN_TOP=kq_channel` | one channel, current RTL | 535,857 | +725.0 ps (FIR leaf partial sum) | 0 of 22,927 | 2 h 07 min, 1.9 GB |
+| `make synth SYN_TOP=kq_channel` | one channel, current RTL | 535,857 | +725.0 ps (FIR leaf partial sum) | 0 of 22,927 | 42 min, 1.9 GB |
 | `make synth SYN_TOP=kq_link_syn` | chip link alone, current RTL | 11,293 | +1185.8 ps (time base into the master's trigger target) | 0 of 2,203 | 38 s, 0.2 GB |
 | `make synth SYN_TOP=kq_env_interp` | envelope interpolator | 18,609 | +833.6 ps | 0 | 8 min, 0.2 GB |
 | `make synth SYN_TOP=kq_env_mix` | envelope mixer and slew limiter | 24,679 | +596.6 ps | 0 | 18 min, 0.2 GB |
@@ -201,10 +199,10 @@ interface ports are flat ports.
 
 The worst setup slack per unit of the full design was: cond +725.0, env
 +1491.3, nco +1751.4, env_mem +2319.8, issue +2309.7, ch_regs +2436.9,
-decode +1866.6, prog_fetch +2443.1, ro_demod +1374.4, stats +1719.9,
-capture +1041.1, errlog +1634.7, mem_port +1653.1, meas +1198.4, timebase
+decode +1866.6, prog_fetch +2443.1, ro_demod +1373.7, stats +1745.9,
+capture +1249.3, errlog +1635.6, mem_port +1608.1, meas +1198.4, timebase
 +1999.8, barrier +2477.7, env_host +2641.3, trigger +1583.3, host_regs
-+1764.6, reset_tree +2085.0 and link +1822.1 ps. The least slack at the
++1764.6, reset_tree +2085.0 and link +1853.2 ps. The least slack at the
 ports was +921.0 ps, on the gated AXI handshakes. The channel alone gave cond
 +725.0, env +1491.3, nco +1694.8, env_mem +1796.6, issue +1550.0, ch_regs
 +1653.1, decode +1658.2 and prog_fetch +1724.3 ps, with its ports at their
@@ -257,9 +255,13 @@ column names the commit of the RTL or of the netlist that was laid out, and
 channel netlist of the current RTL and `kq_mem_port` from a top-level
 netlist whose units are those of the current RTL, on a die of 150 by 150 um
 that its 6,080 ports need (its first attempt at 40 % utilization failed at
-pin placement). `kq_barrier`, `kq_skew` and `kq_fir_leaf` have not changed
-since their commits. `kq_reset_tree` was laid
-out with its 21 leaves, each leaf output held to 500 ps after the clock.
+pin placement). `kq_capture` was cut from a top-level netlist of the current
+RTL and repairs hold against a margin of 40 ps (`syn/config.mk`), because
+the read addresses of its record FIFO lose more than the usual 10 ps of BC
+hold when the final parasitics replace the global-route estimate.
+`kq_barrier`, `kq_skew` and `kq_fir_leaf` have not changed since their
+commits. `kq_reset_tree` was laid out with its 21 leaves, each leaf output
+held to 500 ps after the clock.
 
 | Unit | Source | Cells | Macros | Area | Setup WC | Hold WC | Setup BC | Hold BC | Unrouted | DRC | Time (min) | Peak (GB) | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -274,6 +276,7 @@ out with its 21 leaves, each leaf output held to 500 ps after the clock.
 | `kq_issue` | current (channel netlist) | 17,186 | 0 | 2262.7 | +788.6 | +68.2 | +970.0 | +36.3 | 0 | 0 | 61.8 | 6.5 | pass |
 | `kq_reset_tree` | current | 90 | 0 | 11.8 | +290.8 | +36.8 | +404.4 | +44.5 | 0 | 0 | 7.1 | 1.1 | pass |
 | `kq_mem_port` | current (top-level netlist) | 31,632 | 0 | 3365.6 | +566.1 | +49.5 | +872.7 | +26.1 | 0 | 0 | 142.1 | 15.4 | pass |
+| `kq_capture` | current (top-level netlist) | 32,034 | 2 | 4231.1 | +195.2 | +94.6 | +981.2 | +26.0 | 0 | 0 | 47.4 | 10.4 | pass |
 
 `kq_sincos` is part of `kq_nco` and serves as the quick check of the flow. It
 was routed on RTL from before the registered channel boundaries. The corner
@@ -292,7 +295,6 @@ the flat synthesis at the slow corner without wire load.
 | `kq_env_host` | 2,519 | failed at pin placement on the first attempt (4,906 ports need a die perimeter of 471 um, 40 % utilization gives 103 um). The second attempt, on a die of 130 by 130 um from `syn/config.mk`, placed, built its clock tree and routed globally, and was stopped in detailed routing at 7.6 GB to leave memory for the changed units |
 | `kq_decode` | 5,337 | failed at pin placement on the first attempt like `kq_env_host` (2,580 ports, 248 um of perimeter needed, 164 um given). The second attempt, on a die of 80 by 80 um, was stopped in detailed routing (20 %, 1,862 open violations) to leave memory for the changed units |
 | `kq_errlog` | 21,259 | miss after two attempts. Global routing ended with congestion (GRT-0116) at 40 % utilization and again at 30 % (`syn/config.mk`), with 8,494 overflowing resources at 27.7 % average use. Clock-tree synthesis added 9,879 hold buffers (34.4 % of the area) on the paths from its inputs, which crowd the routing around the log slots. Best figure: no setup violation and every hold path repaired after clock-tree synthesis |
-| `kq_capture` | 21,290 | miss. The first attempt from the current RTL was stopped in detailed routing before its end, and the second was killed by the out-of-memory handler at 90 % of detailed routing (4,753 open violations, 9.2 GB) beside other layouts. The third routed every net with 0 DRC and failed on one hold path at BC, -1.3 ps, from the read pointer flop of the burst engine into the read address of a register-file macro of the record FIFO (50 ps macro hold time, 20.9 ps of clock skew). Best figure: 29,042 cells, setup +299.9 and +1014.3 ps, hold +72.3 ps at WC and -1.3 ps at BC, 92.8 min, 9.8 GB |
 | `kq_env_mix`, `kq_meas` | 24,679, 10,247 | first attempt not run to its end |
 | `kq_iir_syn`, `kq_ddc`, `kq_charge_sense`, `kq_stats_syn`, `kq_env_interp` | 27,804, 17,466, 25,075, 34,416, 18,609 | not started. Slack before placement +1487.0, +607.4, +1163.1, +1245.9 and +833.6 ps |
 | `kq_nco`, `kq_env_mem`, `kq_ch_regs` | 27,330, 21,667, 7,942 | not started |
@@ -339,16 +341,12 @@ passes on the RTL under Verilator.
   least value, no trigger was late, because the test traffic does not force
   the full L_LINK_WAIT at both hops in one trigger. Lateness is shown at
   L_LINK 60 only. Most chain tests run on one or two seeds.
-* `make pnr` has passed on eleven units: `kq_fir_leaf`, `kq_skew`,
+* `make pnr` has passed on twelve units: `kq_fir_leaf`, `kq_skew`,
   `kq_sincos`, `kq_barrier`, and from the current RTL `kq_integrator`,
   `kq_ro_nco`, `kq_discriminator`, `kq_link_syn`, `kq_issue`,
-  `kq_reset_tree` and `kq_mem_port`. `kq_qmc`, `kq_errlog` and
+  `kq_reset_tree`, `kq_mem_port` and `kq_capture`. `kq_qmc`, `kq_errlog` and
   `kq_prog_fetch` are misses after two attempts each, and the other units are
-  listed under Layout with their state. Of the units whose RTL or netlist
-  changed in this release, `kq_capture` is a miss: its third attempt routed
-  with 0 DRC and fails hold at BC by 1.3 ps on one path into a register-file
-  macro. A larger hold margin or a hold repair at the BC corner was not
-  tried. `kq_iir` and
+  listed under Layout with their state. `kq_iir` and
   `kq_stats` are laid out only at reduced sizes. So the requirement that a
   release passes `make pnr` is not met.
 * `make gate` cannot run the full linked netlist of eight channels in
