@@ -321,12 +321,12 @@ netlists of the full-design row under Synthesis, with a cap of 10 GB
 
 | Check | Netlist | Result | Time | Peak |
 |---|---|---|---|---|
-| reset | channel alone | pass, 0 of 29 outputs unknown | 196 s | 5.5 GB |
+| reset | channel alone | pass, 0 of 29 outputs unknown | 73 s | 5.5 GB |
 | reset | full linked netlist | not run, estimated at 47.8 GB | | |
 | directed pulse | full linked netlist | not run, estimated at 47.8 GB | | |
-| reset | top level with channel 0 | pass, 0 of 37 outputs unknown | 304 s | 8.7 GB |
-| directed pulse | top level with channel 0 | pass, START accepted in cycle 47 and channel 0 active from cycle 81 to 92, 34 to 45 cycles after it as on the RTL | 318 s | 8.7 GB |
-| directed pulse on eight channels, Verilator | full linked netlist | fail, out of memory in Verilator at the 10 GB cap before any code was built | 116 s | 10.2 GB |
+| reset | top level with channel 0 | pass, 0 of 37 outputs unknown | 120 s | 8.8 GB |
+| directed pulse | top level with channel 0 | pass, START accepted in cycle 47 and channel 0 active from cycle 81 to 92, 34 to 45 cycles after it as on the RTL | 138 s | 8.8 GB |
+| directed pulse on eight channels, Verilator | full linked netlist | fail, out of memory in Verilator at the 10 GB cap before any code was built | 58 s | 10.2 GB |
 
 The runs of the full netlist count as failed when they cannot run, so
 `make gate` closed with 3 passed and 3 failed. The eight-channel testbench
