@@ -138,7 +138,7 @@ synthesis and layouts, took 14 s for lint, 29 s for elab, 314 s for the tests
 (165 passed, no known failures), 327 s for coverage, 220 s for the 28 proofs
 and cover runs and 382 s for the mutants, whose time is that of the `eqy`
 proof of `env_01`, 22 minutes in all. It closed with 552 passed, 0 failed.
-Later commits change the README only.
+Later commits change the two README files only.
 
 ## Measured results
 
