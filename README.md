@@ -127,7 +127,7 @@ of `make ci`. They are listed below.
 |---|---|
 | `make synth` | synthesizes one `kq_channel` and `kq_top` around eight empty channel shells side by side, links the two netlists and times the result at the slow corner before placement. `SYN_CHANNEL_FROM=<folder>` takes the channel from an earlier build |
 | `make synth SYN_TOP=kq_channel` | the channel alone, or any flat unit by its module name |
-| `make pnr` | lays out every unit of `KQ_PNR_UNITS` in `syn/config.mk` on its own, `PNR_UNIT=<module>` picks one |
+| `make pnr` | lays out every unit of `KQ_PNR_UNITS` in `syn/config.mk` on its own, several at a time, `PNR_UNIT="<module> ..."` picks some |
 | `make gate` | runs the netlists of `make synth` in Icarus from unknown values, then a directed pulse through the top-level ports |
 
 `.ci/run` installs what is missing and calls `make ci`. The chain tests
@@ -213,7 +213,11 @@ budgets.
 
 `make pnr` lays out every unit of `KQ_PNR_UNITS` in `syn/config.mk` on its
 own with the OpenROAD flow scripts for ASAP7, all from that config and
-`syn/constraint.sdc`. The clock is 3.125 ns, every port has a maximum and a
+`syn/constraint.sdc`. Units run side by side while the sum of their memory
+peaks (`KQ_PNR_PEAK_GB`, measured peaks with about 10 % added) stays within
+`PNR_MEMORY_GB`, 80 % of the machine's memory by default, and at most
+`PNR_JOBS` run at once, half the cores by default. The largest peaks start
+first, and a unit whose peak exceeds the budget runs alone. The clock is 3.125 ns, every port has a maximum and a
 minimum delay, and the fakeram and fakeregfile macros are placed with a 2 um
 halo. A unit passes when every net is routed, detailed routing leaves no DRC
 violation, and no setup or hold slack is negative at the WC or BC corner on
