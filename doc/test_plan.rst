@@ -93,6 +93,12 @@ log records with the model, and fails on any assertion of the bound checkers.
    * - ``readout_exact``, ``readout_agreement``
      - Demodulator and discriminator against an exact model and against
        NumPy.
+   * - ``readout_agreement_threshold``
+     - Decisions against NumPy on both inputs at 0.0517 cycles per sample
+       under half-sine weights of 24 samples, with 2,000 shots in each of
+       four sets (input shift 11 or 12, output shift 12 to 14) whose rotation
+       puts one state on the threshold. With the discriminator value
+       rounded, 0.3 to 2.7 % of the shots of a set disagree.
    * - ``readout_end``
      - A window ended by a readout reset or a cut in every cycle from *S* + 1
        to *W* + 2: samples taken in up to the end cycle, one invalid result
@@ -162,6 +168,9 @@ log records with the model, and fails on any assertion of the bound checkers.
        ``top_ro_clear``, ``top_ro_locks``
      - Reflectometry and charge-sensing shots, full scale in and around a
        window, readout NCO clears, readout locks and the readout reset.
+   * - ``top_ro_threshold``
+     - 1,024 reflectometry shots on both inputs with one state on the
+       threshold, each checked in its integrated record.
    * - ``top_lock_edges``
      - Skew, slew rate, mode and bank select and the envelope count written
        in the last busy cycle of a drain (refused) and in the cycle the

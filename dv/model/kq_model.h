@@ -58,7 +58,7 @@ struct ShotRecord {
   bool cut;  // cancelled by a halt, stop or readout reset
   int64_t sum_i;
   int64_t sum_q;
-  int64_t decision;  // rounded discriminator value, or the filtered peak for charge sensing
+  int64_t decision;  // discriminator value r, or the filtered peak for charge sensing
 };
 
 struct PulseRecord {

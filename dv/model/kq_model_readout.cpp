@@ -280,10 +280,10 @@ void Model::readout_finish(int input) {
     const __int128 rotated = static_cast<__int128>(window.sum_i) * cosine -
                              static_cast<__int128>(window.sum_q) * sine;
     const int shift = 15 + static_cast<int>((window.set.shift >> 8) & 0x1f);
-    const __int128 rounded = (rotated + (static_cast<__int128>(1) << (shift - 1))) >> shift;
-    if (rounded < INT32_MIN || rounded > INT32_MAX) invalid = true;
-    value = rounded >= static_cast<int32_t>(window.set.threshold);
-    decision = static_cast<int64_t>(std::clamp<__int128>(rounded, INT64_MIN, INT64_MAX));
+    const __int128 scaled = rotated >> shift;
+    if (scaled < INT32_MIN || scaled > INT32_MAX) invalid = true;
+    value = scaled >= static_cast<int32_t>(window.set.threshold);
+    decision = static_cast<int64_t>(std::clamp<__int128>(scaled, INT64_MIN, INT64_MAX));
   } else {
     const uint64_t length = uint64_t{1} << (window.set.charge & 0xf);
     if (window.samples < length) invalid = true;

@@ -2,10 +2,11 @@
 // kq_ro_demod_tb.sv : stimulus player and port recorder for kq_ro_demod
 // =============================================================================
 
-module kq_ro_demod_tb;
+module kq_ro_demod_tb #(
+    parameter int Input = 1
+);
   import kq_pkg::*;
 
-  localparam int Input = 1;
   localparam int TailCycles = 16;
   localparam int HalfPeriod = 5;
   localparam int DriveDelay = 1;

@@ -87,23 +87,52 @@ def charge_shots(seq, p):
     return shots
 
 
+def threshold_shots(seq, p, sets):
+    """Shots of every set in turn, each state drawn at random."""
+    rng = seq.rng
+    window = int(p["window"])
+    period = int(p["weight_period"])
+    place = np.arange(model.WEIGHT_DEPTH) % period
+    table = np.rint(p["weight_peak"] * np.sin(np.pi * (place + 0.5) / period))
+    seq.load_weights(table.astype(np.int64))
+    seq.set_mode(0)
+    seq.set_reg(model.RO_DELAY, int(p["ro_delay"]))
+    seq.set_frequency(int(p["nco_freq"]))
+    for set_index, q in enumerate(sets):
+        seq.set_field(set_index, model.ROTATION, rotation_word(q["rotation"]))
+        seq.set_field(set_index, model.SHIFT, shift_word(int(q["input_shift"]), int(q["output_shift"])))
+        seq.set_field(set_index, model.WEIGHT, 0)
+        seq.set_field(set_index, model.THRESHOLD, int(q["threshold"]) & model.MASK32)
+
+    shots = [[] for _ in sets]
+    for number in range(int(p["shots"]) * len(sets)):
+        set_index = number % len(sets)
+        shot = seq.plan(set_index, window)
+        state = int(rng.integers(0, 2))
+        seq.paint_tone(shot, p["amplitude"], p["phase%d" % state], p["noise"])
+        seq.fire(shot, result_bit=number % 32)
+        shots[set_index].append(shot)
+    return shots
+
+
 # =============================================================================
 # Double-precision decisions
 # =============================================================================
 
 
-def reflect_float(seq, shots, p):
+def reflect_float(seq, shots):
+    """Decisions and distances to the threshold of shots of one set."""
     cycles = np.stack([shot.cycles for shot in shots])
     samples = seq.sc.adc[cycles].reshape(len(shots), -1)
-    phases = ro_float.nco_phases(cycles, seq.clear_cycle, int(p["nco_freq"]))
+    phases = ro_float.nco_phases(cycles, seq.clear_cycle, seq.rinc)
     phases = phases.reshape(len(shots), -1)
-    weights = seq.weights[: samples.shape[1]]
-    config = seq.sets[0]
+    config = seq.sets[shots[0].set_index]
+    weights = model.window_weights(seq.weights, config.weight_base, samples.shape[1])
     rotation = (model.signed(config.rotation, 16), model.signed(config.rotation >> 16, 16))
     value = ro_float.reflect_value(
-        samples, weights, phases, int(p["input_shift"]), rotation, int(p["output_shift"])
+        samples, weights, phases, config.input_shift, rotation, config.output_shift
     )
-    threshold = p["threshold"]
+    threshold = model.signed(config.threshold, 32)
     return (value >= threshold).astype(np.int64), np.abs(value - threshold)
 
 
@@ -121,7 +150,7 @@ def charge_float(seq, shots, p):
 # =============================================================================
 
 
-def agreement(name, shots, trace, decision, distance):
+def agreement(test, name, shots, trace, decision, distance):
     """Print the agreement line and return the number of failed targets."""
     failures = 0
     seen = []
@@ -144,13 +173,13 @@ def agreement(name, shots, trace, decision, distance):
     )
     print(f"  {near} shots within {MAX_DISTANCE:g} LSB of the threshold, {missing} missing or invalid")
     if percent < TARGET_PERCENT:
-        print(f"FAIL readout_agreement ({name}): agreement below {TARGET_PERCENT} %")
+        print(f"FAIL {test} ({name}): agreement below {TARGET_PERCENT} %")
         failures += 1
     if worst > MAX_DISTANCE:
-        print(f"FAIL readout_agreement ({name}): a disagreement lies {worst:.3f} LSB from the threshold")
+        print(f"FAIL {test} ({name}): a disagreement lies {worst:.3f} LSB from the threshold")
         failures += 1
     if missing:
-        print(f"FAIL readout_agreement ({name}): {missing} shots missing or invalid")
+        print(f"FAIL {test} ({name}): {missing} shots missing or invalid")
         failures += 1
     return failures
 
@@ -161,6 +190,8 @@ def main():
     parser.add_argument("--work", required=True)
     parser.add_argument("--cases", required=True)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--input", type=int, default=INPUT_INDEX)
+    parser.add_argument("--name", default="readout_agreement")
     args = parser.parse_args()
 
     work = Path(args.work)
@@ -168,11 +199,21 @@ def main():
     cases = read_cases(args.cases)
     reflect = group(cases, "reflect")
     charge = group(cases, "charge")
+    threshold = group(cases, "threshold")
+    sets = [group(cases, f"set{index}") for index in range(model.NUM_SETS)]
+    sets = [q for q in sets if q]
+    if not (reflect or charge or threshold) or (threshold and not sets):
+        print(f"FAIL {args.name}: no shots in {args.cases}")
+        return 1
 
-    seq = Sequencer(np.random.default_rng(args.seed))
+    # The other input draws traces of its own.
+    spawn = () if args.input == INPUT_INDEX else (args.input,)
+    seed = np.random.SeedSequence(args.seed, spawn_key=spawn)
+    seq = Sequencer(np.random.default_rng(seed), input_index=args.input)
     seq.wait(3)
-    reflect_list = reflect_shots(seq, reflect)
-    charge_list = charge_shots(seq, charge)
+    reflect_list = reflect_shots(seq, reflect) if reflect else []
+    charge_list = charge_shots(seq, charge) if charge else []
+    set_lists = threshold_shots(seq, threshold, sets) if threshold else []
     seq.idle()
     seq.wait(24)
 
@@ -182,15 +223,27 @@ def main():
     status, log = run_bench(args.bench, stim_path, trace_path, args.seed)
     if status != 0 or "%Error" in log or "%Warning" in log:
         print(log)
-        print(f"FAIL readout_agreement: bench exited with status {status}")
+        print(f"FAIL {args.name}: bench exited with status {status}")
         return 1
     trace = read_trace(trace_path)
 
-    failures = agreement("reflectometry", reflect_list, trace, *reflect_float(seq, reflect_list, reflect))
-    failures += agreement("charge sensing", charge_list, trace, *charge_float(seq, charge_list, charge))
+    failures = 0
+    if reflect_list:
+        failures += agreement(args.name, "reflectometry", reflect_list, trace,
+                              *reflect_float(seq, reflect_list))
+    if charge_list:
+        failures += agreement(args.name, "charge sensing", charge_list, trace,
+                              *charge_float(seq, charge_list, charge))
+    for shots in set_lists:
+        config = seq.sets[shots[0].set_index]
+        name = (
+            f"input {args.input}, set {shots[0].set_index}, h {config.input_shift}, "
+            f"g {config.output_shift}, T {model.signed(config.threshold, 32)}"
+        )
+        failures += agreement(args.name, name, shots, trace, *reflect_float(seq, shots))
 
     # The same run against the exact reference
-    reference = model.Reference(seq.sc, INPUT_INDEX).run()
+    reference = model.Reference(seq.sc, args.input).run()
     problems = compare(reference, trace)
     print(f"exact reference: {len(reference.results)} shots, {len(problems)} mismatches")
     for problem in problems:
@@ -198,7 +251,7 @@ def main():
     if problems:
         failures += 1
 
-    print("PASS readout_agreement" if not failures else "FAIL readout_agreement")
+    print(f"PASS {args.name}" if not failures else f"FAIL {args.name}")
     return 1 if failures else 0
 
 

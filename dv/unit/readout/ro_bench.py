@@ -25,9 +25,10 @@ NOISE_LIMIT = 32000
 class Stimulus:
     """Inputs of the bench, one entry per cycle, built with a cursor."""
 
-    def __init__(self, rng, noise=300):
+    def __init__(self, rng, noise=300, input_index=INPUT_INDEX):
         self.rng = rng
         self.noise = noise
+        self.input_index = input_index
         self.size = 0
         self._rst_n = np.zeros(0, dtype=np.int64)
         self._adc = np.zeros((0, 2), dtype=np.int64)
@@ -36,7 +37,7 @@ class Stimulus:
         self.starts = {}
         self.regs = {}
         self.mems = {}
-        self.base = model.register_base(INPUT_INDEX)
+        self.base = model.register_base(input_index)
         self.extend(RST_N_CYCLES)
         self.rst_n[:] = 0
         self.now = RST_N_CYCLES

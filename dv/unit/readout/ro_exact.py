@@ -76,7 +76,7 @@ def reflect_shot(seq, length, tuned=True, amplitude=None, set_index=None):
         config = seq.sets[set_index]
         rotated = seq.rotated_sum(shot)
         shift = tuned_output_shift(rotated, rng)
-        r = model.rnd(rotated, 15 + shift)
+        r = model.scaled(rotated, shift)
         threshold = r + int(rng.choice([-1, 0, 1, 2, rng.integers(-300, 300)]))
         threshold = int(np.clip(threshold, model.DISC_MIN, model.DISC_MAX))
         seq.set_field(set_index, model.SHIFT, shift_word(config.input_shift, shift))
@@ -430,7 +430,7 @@ def corner_discriminator(seq):
     for offset in (0, 1):
         shot = seq.plan(3, 16, lead=1)
         seq.paint_tone(shot, 7000, 0.3, 300)
-        r = model.rnd(seq.rotated_sum(shot), 15 + 14)
+        r = model.scaled(seq.rotated_sum(shot), 14)
         seq.set_field(3, model.THRESHOLD, r + offset)
         seq.fire(shot)
 

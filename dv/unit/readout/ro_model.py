@@ -155,12 +155,17 @@ def reflect_sums(samples, weights, phases, input_shift):
     return sum_i, sum_q, sat_i or sat_q
 
 
+def scaled(rotated, output_shift):
+    """Discriminator value r of the rotated sum u, shifted with no rounding."""
+    return int(rotated) >> (15 + output_shift)
+
+
 def discriminate(sum_i, sum_q, rotation, output_shift, threshold):
     """Return (r, out_of_range, outcome) of the rotation and threshold."""
     c = signed(rotation, 16)
     s = signed(rotation >> 16, 16)
     u = int(sum_i) * c - int(sum_q) * s
-    r = rnd(u, 15 + output_shift)
+    r = scaled(u, output_shift)
     return r, not DISC_MIN <= r <= DISC_MAX, int(r >= signed(threshold, 32))
 
 

@@ -7,7 +7,7 @@ import math
 import numpy as np
 
 import ro_model as model
-from ro_bench import REG_SPACING, Stimulus
+from ro_bench import INPUT_INDEX, REG_SPACING, Stimulus
 
 ADC_LIMIT = 32000
 TWO_PI = 2 * math.pi
@@ -44,9 +44,9 @@ class Sequencer:
     """Places legal register, memory and window traffic, keeping its own copy
     of the settings, the weights and the readout NCO phase for the traces."""
 
-    def __init__(self, rng, noise=300):
+    def __init__(self, rng, noise=300, input_index=INPUT_INDEX):
         self.rng = rng
-        self.sc = Stimulus(rng, noise)
+        self.sc = Stimulus(rng, noise, input_index)
         self.mode = 0
         self.ro_delay = model.MIN_RO_DELAY
         self.rinc = 0

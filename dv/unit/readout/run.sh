@@ -10,33 +10,49 @@ shift
 build=${BUILD_DIR:-build/readout_tb}/$check
 top=kq_ro_demod_tb
 [ "$check" = end ] && top=kq_ro_end_tb
-bench=$build/obj/V$top
 here=dv/unit/readout
 
-# Build
-mkdir -p "$build"
-if ! verilator --binary ${KQ_COVERAGE_DIR:+--coverage-line --coverage-user} --timing --assert -Wall \
-  --x-initial unique --x-assign unique -j 2 \
-  --Mdir "$build/obj" --top-module $top \
-  $here/$top.vlt -f $here/kq_ro_demod_tb.f $here/$top.sv \
-  >"$build/build.log" 2>&1; then
-  cat "$build/build.log"
-  echo "FAIL readout_$check: build"
-  # Status 3 tells the mutant runner that the bench did not build.
-  exit 3
-fi
+# Build, the input index of the demodulator given as $2
+build_bench() {
+  mkdir -p "$1"
+  if ! verilator --binary ${KQ_COVERAGE_DIR:+--coverage-line --coverage-user} --timing --assert -Wall \
+    --x-initial unique --x-assign unique -j 2 \
+    --Mdir "$1/obj" --top-module $top ${2:+-GInput=$2} \
+    $here/$top.vlt -f $here/kq_ro_demod_tb.f $here/$top.sv \
+    >"$1/build.log" 2>&1; then
+    cat "$1/build.log"
+    echo "FAIL readout_$check: build"
+    # Status 3 tells the mutant runner that the bench did not build.
+    exit 3
+  fi
+}
 
 # Check
 case $check in
   exact)
-    python3 $here/ro_exact.py --bench "$bench" --work "$build" "$@"
+    build_bench "$build"
+    python3 $here/ro_exact.py --bench "$build/obj/V$top" --work "$build" "$@"
     ;;
   agreement)
-    python3 $here/ro_agreement.py --bench "$bench" --work "$build" \
+    build_bench "$build"
+    python3 $here/ro_agreement.py --bench "$build/obj/V$top" --work "$build" \
       --cases dv/tests/cases/readout_shots.txt "$@"
     ;;
+  agreement_threshold)
+    for input in 0 1; do
+      build_bench "$build/input$input" $input
+    done
+    status=0
+    for input in 0 1; do
+      python3 $here/ro_agreement.py --bench "$build/input$input/obj/V$top" \
+        --work "$build/input$input" --input $input --name readout_$check \
+        --cases dv/tests/cases/readout_threshold_shots.txt "$@" || status=1
+    done
+    exit $status
+    ;;
   end)
-    "$bench" +verilator+rand+reset+2 "$@"
+    build_bench "$build"
+    "$build/obj/V$top" +verilator+rand+reset+2 "$@"
     ;;
   *)
     echo "FAIL readout_$check: unknown check"
