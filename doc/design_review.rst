@@ -63,7 +63,8 @@ The findings are listed below.
      - Shifting before the rotation put the discriminator 1.39 LSB away from
        the exact decision.
      - medium
-     - Rotate the full sums, round once, state the 1 LSB bound.
+     - Rotate the full sums and shift them once by 15 + *g* without
+       rounding. The decision is then exact for the given sums.
      - ``readout_agreement``, ``top_ro_reflect``
    * - DR-06
      - Capture reset abandoned bursts, so stale responses advanced the write

@@ -828,19 +828,20 @@ start at zero at window open. A sum that leaves the signed 48-bit range
 saturates and marks the shot invalid.
 
 The discriminator rotates the full sums by the set's coefficients *c* and *s*
-(signed 16-bit, Q1.15), rounds once by the set's output shift *g* (0 to 31)
-and compares with the signed 32-bit threshold *T*:
+(signed 16-bit, Q1.15), shifts the result right by 15 plus the set's output
+shift *g* (0 to 31) without rounding and compares it with the signed 32-bit
+threshold *T*:
 
 .. code-block:: text
 
     u       = SI * c - SQ * s                     (exact)
-    r       = rnd(u, 15 + g)
+    r       = u >>> (15 + g)
     outcome = 1 if r >= T, otherwise 0
 
-A value *r* outside the signed 32-bit range marks the shot invalid. The
-decision equals that of the exact comparison ``u / 2^(15 + g) >= T`` except
-when the exact value lies within half an LSB of *T*, so every disagreement with
-an exact model that uses the same sums is within 1 LSB of the threshold.
+A value *r* outside the signed 32-bit range marks the shot invalid. Because
+*T* is an integer, the decision equals the exact comparison
+``u / 2^(15 + g) >= T`` of the same sums. Every disagreement with a
+double-precision model therefore comes from the sums alone.
 
 7.3 Charge sensing
 ------------------
@@ -981,7 +982,7 @@ Stage  Register contents
 3      integrator sums, filtered value
 4      rotation partial products, threshold compare
 5      rotation sum
-6      rounded discriminator value and range check, dwell count
+6      shifted discriminator value and range check, dwell count
 7      threshold compare, blip decision
 8      result to the measurement unit, outcome register write
 9      outcome view, read by the decision for an instruction starting in *W* + 10

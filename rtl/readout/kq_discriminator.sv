@@ -1,5 +1,5 @@
 // =============================================================================
-// kq_discriminator.sv : rotation, rounding and threshold of the sums
+// kq_discriminator.sv : rotation, shift and threshold of the sums
 // =============================================================================
 
 module kq_discriminator
@@ -70,14 +70,14 @@ module kq_discriminator
   end
 
   // ===========================================================================
-  // Stage 5: rotation sum with the rounding half
+  // Stage 5: rotation sum
   // ===========================================================================
 
   logic signed [UWidth-1:0] total;
   logic signed [UWidth-1:0] total_q;
 
   always_comb begin
-    total = UWidth'(1) <<< (BaseShift - 1 + int'(out_shift));
+    total = '0;
     for (int k = 0; k < Slices; k++) begin
       total = total + (UWidth'(product_i_q[k]) <<< (k * SliceWidth)) +
           (UWidth'(product_q_q[k]) <<< (k * SliceWidth));
@@ -91,7 +91,7 @@ module kq_discriminator
   end
 
   // ===========================================================================
-  // Stage 6: shift by 15 + g and range check
+  // Stage 6: floor shift by 15 + g and range check
   // ===========================================================================
 
   logic signed [    UWidth-1:0] shifted;
