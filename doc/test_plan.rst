@@ -169,8 +169,9 @@ log records with the model, and fails on any assertion of the bound checkers.
      - Reflectometry and charge-sensing shots, full scale in and around a
        window, readout NCO clears, readout locks and the readout reset.
    * - ``top_ro_threshold``
-     - 1,024 reflectometry shots on both inputs with one state on the
-       threshold, each checked in its integrated record.
+     - 1,024 reflectometry shots on both inputs, half of them of a state
+       that lies at the threshold, each checked against the model in its
+       integrated capture record.
    * - ``top_lock_edges``
      - Skew, slew rate, mode and bank select and the envelope count written
        in the last busy cycle of a drain (refused) and in the cycle the
