@@ -65,7 +65,8 @@ The findings are listed below.
      - medium
      - Rotate the full sums and shift them once by 15 + *g* without
        rounding. The decision is then exact for the given sums.
-     - ``readout_agreement``, ``top_ro_reflect``
+     - ``readout_agreement``, ``readout_agreement_threshold``,
+       ``top_ro_reflect``
    * - DR-06
      - Capture reset abandoned bursts, so stale responses advanced the write
        pointer.

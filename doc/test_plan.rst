@@ -1242,10 +1242,10 @@ an active or a waived row, and its kind is that of its operator.
 Every one of the 41 active rows was killed. 34 of them were killed in the
 last full run of ``make mutants``. The seven rows drawn since (``periph_03``
 to ``periph_05``, ``env_04``, ``env_05``, ``nco_03`` and ``readout_11``), the
-three rows whose files changed afterwards (``issue_02``, ``issue_05`` and
-``host_02``) and ``readout_01``, which ``top_cap_cut_sums`` kills through the
-SI and SQ of a window that a stop or a readout reset ends, were run alone
-with ``mutants.py run``. ``readout_11`` survived
+five rows whose files changed afterwards (``issue_02``, ``issue_05``,
+``host_02``, ``readout_05`` and ``readout_10``) and ``readout_01``, which
+``top_cap_cut_sums`` kills through the SI and SQ of a window that a stop or a
+readout reset ends, were run alone with ``mutants.py run``. ``readout_11`` survived
 its first run, and ``readout_exact`` was given a corner in which SI stays at
 its maximum while every odd sample is negative and carries a rounding bit.
 ``env_05`` narrows a cast that Verilator ``-Wall`` rejects, so it is left.
