@@ -18,6 +18,7 @@ dv/sva/kq_ro_demod_chk.sv
 dv/sva/kq_meas_chk.sv
 dv/sva/kq_rdo_arb_chk.sv
 dv/sva/kq_iir_chk.sv
+dv/sva/kq_iir_loop_chk.sv
 dv/sva/kq_stats_chk.sv
 dv/sva/kq_charge_sense_chk.sv
 dv/sva/kq_capture_chk.sv

@@ -47,6 +47,9 @@ rtl/cond/kq_qmc.sv
 rtl/cond/kq_fir_leaf.sv
 rtl/cond/kq_fir_window.sv
 rtl/cond/kq_fir.sv
+rtl/cond/kq_iir_delay.sv
+rtl/cond/kq_iir_feed.sv
+rtl/cond/kq_iir_loop.sv
 rtl/cond/kq_iir.sv
 rtl/cond/kq_skew.sv
 rtl/cond/kq_cond_mask.sv

@@ -48,7 +48,7 @@ else ifeq ($(KQ_TOP),kq_top)
     export SYNTH_KEEP_MODULES = $(foreach c,0 1 2 3 4 5 6 7,kq_channel$$kq_top.g_channel[$(c)].u_channel) \
                                 $(KQ_TOP_KEEP)
   endif
-else ifneq ($(filter kq_iir_syn kq_stats_syn kq_link_syn,$(KQ_TOP)),)
+else ifneq ($(filter kq_stats_syn kq_link_syn,$(KQ_TOP)),)
   # Reduced builds of units over the size of a layout unit, each in a wrapper
   # with flat ports (see the layout units below). The link unit is built in
   # full, because only its wrapper turns the interfaces into flat ports.
@@ -146,6 +146,8 @@ export GDS_ALLOW_EMPTY  = fake.*
 # would leave a core too small for the power grid, so they get a core of 6 by
 # 6 um. kq_cond_dac is 128 registers fed straight from its inputs, and each
 # needs about six hold buffers, which take more area than the unit itself.
+# kq_iir_delay takes 80 of its 160 registers straight from its inputs, so it
+# gets the same low utilization.
 # kq_errlog needs room for the routes of its event lanes, which congested
 # global routing at 40 %.
 ifeq ($(KQ_TOP),kq_env_host)
@@ -166,7 +168,7 @@ else ifeq ($(KQ_TOP),kq_env_strap)
 else ifneq ($(filter kq_cond_mask kq_gate,$(KQ_TOP)),)
   export DIE_AREA  = 0 0 10 10
   export CORE_AREA = 2 2 8 8
-else ifeq ($(KQ_TOP),kq_cond_dac)
+else ifneq ($(filter kq_cond_dac kq_iir_delay,$(KQ_TOP)),)
   export CORE_UTILIZATION ?= 15
 else ifeq ($(KQ_TOP),kq_prog_fetch)
   # The macro placer turned the pin edges of the two program banks towards
@@ -211,8 +213,8 @@ export PRE_GLOBAL_ROUTE_TCL = $(KQ_SYN_DIR)/pnr_repair.tcl
 # with flat ports are synthesized from the RTL. Units with interface ports are
 # cut from the netlists of make synth, under the name of their module. The
 # readout units are cut from the first readout input of the top-level netlist.
-KQ_PNR_RTL_UNITS     = kq_sincos kq_qmc kq_fir_leaf kq_iir_syn kq_skew \
-                       kq_ro_nco kq_ddc kq_integrator kq_discriminator kq_charge_sense \
+KQ_PNR_RTL_UNITS     = kq_sincos kq_qmc kq_fir_leaf kq_iir_feed kq_iir_loop kq_iir_delay \
+                       kq_skew kq_ro_nco kq_ddc kq_integrator kq_discriminator kq_charge_sense \
                        kq_ro_schedule kq_ro_stages \
                        kq_stats_syn kq_env_interp kq_env_mix kq_link_syn kq_reset_tree \
                        kq_cond_mask kq_fir_window kq_cond_merge kq_cond_dac kq_env_strap kq_gate
@@ -223,15 +225,15 @@ KQ_PNR_READOUT_UNITS = kq_ro_regs kq_weight_mem
 
 # Units over the limit, with their synthesized cell counts:
 #   kq_cond (414,173) is split into kq_qmc, kq_fir_leaf (eight per channel,
-#   35,316 cells each), kq_iir and kq_skew, each synthesized from the RTL.
+#   35,316 cells each), the units of kq_iir and kq_skew, each synthesized from
+#   the RTL.
 #   Its own logic is in kq_cond_mask (mask pipeline), kq_fir_window (window
 #   registers of one FIR rail, two per channel), kq_cond_merge (Q delay,
 #   merged sum, saturation, ring registers and clip counts) and kq_cond_dac
 #   (DAC registers).
-#   kq_iir (115,538) is laid out as kq_iir_syn, with the feed-forward gains
-#   held at one and the decay of section 2 held at zero, so that those
-#   multipliers drop out. The state loops of section 1, the one path with a
-#   multiply and an add chain in a cycle, stay in full.
+#   kq_iir (115,538) is split into kq_iir_feed (five of the ten feed-forward
+#   products of a section, two per section), kq_iir_loop (state loop of one
+#   section) and kq_iir_delay (sample delay), each synthesized from the RTL.
 #   kq_ro_demod (80,202) is split into kq_ro_nco, kq_ddc, kq_integrator,
 #   kq_discriminator and kq_charge_sense, each synthesized from the RTL, and
 #   kq_ro_regs and kq_weight_mem, cut from the top-level netlist. The logic
@@ -254,9 +256,11 @@ KQ_STATS_COUNTED_BITS ?= 8
 # Peak memory of each layout in GB, the measured peak rounded up with about
 # 10 % to spare, so that make pnr can run units side by side within the
 # machine's memory (syn/pnr.sh). Units not listed take the default.
+# kq_iir_feed and kq_iir_loop have not been laid out yet, and take the peak of
+# units of about their size.
 KQ_PNR_PEAK_GB = kq_env_mem:19 kq_mem_port:17 kq_stats_syn:17 kq_errlog:13 \
-                 kq_fir_leaf:13 kq_qmc:12 kq_capture:12 kq_nco:12 kq_iir_syn:11 \
-                 kq_charge_sense:11 kq_env_mix:10 kq_env_host:10 kq_env_interp:8 \
+                 kq_fir_leaf:13 kq_qmc:12 kq_capture:12 kq_nco:12 kq_charge_sense:11 \
+                 kq_iir_loop:10 kq_env_mix:10 kq_env_host:10 kq_iir_feed:8 kq_env_interp:8 \
                  kq_ddc:8 kq_issue:8 kq_prog_fetch:7 kq_link_syn:7 kq_ro_nco:7 \
                  kq_meas:7 kq_discriminator:6 kq_ch_regs:6 kq_timebase:6 \
                  kq_decode:5 kq_weight_mem:5 kq_barrier:4 kq_skew:4 kq_ro_regs:4 \

@@ -8,5 +8,6 @@ dv/sva/kq_nco_chk.sv
 dv/sva/kq_env_chk.sv
 dv/sva/kq_cond_chk.sv
 dv/sva/kq_iir_chk.sv
+dv/sva/kq_iir_loop_chk.sv
 dv/sva/kq_ch_regs_chk.sv
 dv/unit/cond/kq_cond_ref_pkg.sv

@@ -8,6 +8,9 @@ rtl/cond/kq_qmc.sv
 rtl/cond/kq_fir_leaf.sv
 rtl/cond/kq_fir_window.sv
 rtl/cond/kq_fir.sv
+rtl/cond/kq_iir_delay.sv
+rtl/cond/kq_iir_feed.sv
+rtl/cond/kq_iir_loop.sv
 rtl/cond/kq_iir.sv
 rtl/cond/kq_skew.sv
 rtl/cond/kq_cond_mask.sv
@@ -16,4 +19,5 @@ rtl/cond/kq_cond_dac.sv
 rtl/cond/kq_cond.sv
 dv/sva/kq_cond_chk.sv
 dv/sva/kq_iir_chk.sv
+dv/sva/kq_iir_loop_chk.sv
 dv/unit/cond/kq_cond_ref_pkg.sv

@@ -12,12 +12,7 @@ build=${BUILD_DIR:-build/condchain_tb}/$check
 bench=$build/obj/Vkq_condchain_tb
 
 # Bound checkers
-checkers=(dv/sva/kq_cond_chk.sv)
-if [ -f dv/sva/kq_iir_chk.sv ]; then
-  checkers+=(dv/sva/kq_iir_chk.sv)
-else
-  echo "note: dv/sva/kq_iir_chk.sv is absent and not bound"
-fi
+checkers=(dv/sva/kq_cond_chk.sv dv/sva/kq_iir_chk.sv dv/sva/kq_iir_loop_chk.sv)
 
 # Build
 mkdir -p "$build"
