@@ -81,7 +81,6 @@ module kq_errlog
   } record_t;
 
   typedef struct packed {
-    time_t                     stamp;
     err_code_e                 code;
     logic [ErrDetailWidth-1:0] detail;
   } slot_t;
@@ -157,7 +156,10 @@ module kq_errlog
   lane_mask_t grant;
   lane_mask_t take;
   lane_mask_t drop;
-  slot_t      slot     [NumLanes];
+  lane_mask_t took;
+  slot_t      slot        [NumLanes];
+  time_t      slot_stamp  [NumLanes];
+  time_t      report_time;
 
   // A slot that drains in this cycle takes a new event at once.
   assign take = event_valid & (~occupied | grant);
@@ -166,18 +168,31 @@ module kq_errlog
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       occupied <= '0;
+      took     <= '0;
     end else begin
       occupied <= take | (occupied & ~grant);
+      took     <= take;
     end
   end
 
-  // The slots and the log hold the time base of the report cycle, and the
-  // cycle of the event is formed when the head is read. This keeps the
-  // 48-bit decrement off the fanout from the time base port to every slot.
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < NumLanes; lane++) begin
       if (take[lane]) begin
-        slot[lane] <= '{stamp: now, code: event_code[lane], detail: event_detail[lane]};
+        slot[lane] <= '{code: event_code[lane], detail: event_detail[lane]};
+      end
+    end
+  end
+
+  // The time base is registered once and copied into a slot in the cycle
+  // after its take, so the time base port and the arbiter decision reach 48
+  // flops instead of a stamp per lane. A record moved in that cycle reads the
+  // register. The slots and the log hold the time base of the report cycle,
+  // and the cycle of the event is formed when the head is read.
+  always_ff @(posedge clk) begin
+    report_time <= now;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      if (took[lane]) begin
+        slot_stamp[lane] <= report_time;
       end
     end
   end
@@ -253,7 +268,7 @@ module kq_errlog
 
   assign log_push = grant != '0;
   assign log_push_data = '{
-          stamp: slot[grant_index].stamp,
+          stamp: ((winner & took) != '0) ? report_time : slot_stamp[grant_index],
           source: grant_source,
           code: slot[grant_index].code,
           detail: slot[grant_index].detail
