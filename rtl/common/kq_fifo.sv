@@ -5,6 +5,7 @@
 module kq_fifo #(
     parameter int Width,
     parameter int Depth,
+    parameter bit WriteAlways = 1'b0,
 
     localparam int CountWidth = $clog2(Depth + 1)
 ) (
@@ -19,11 +20,16 @@ module kq_fifo #(
     output logic [CountWidth-1:0] count
 );
 
-  localparam int PointerWidth = (Depth > 1) ? $clog2(Depth) : 1;
-  localparam logic [PointerWidth-1:0] LastSlot = PointerWidth'(Depth - 1);
+  // With WriteAlways the storage holds one spare entry, so the entry at the
+  // write pointer is always free and push_data is written there in every
+  // cycle. Only the pointer waits for the push, which keeps a late push
+  // decision off the storage enables.
+  localparam int Slots = WriteAlways ? Depth + 1 : Depth;
+  localparam int PointerWidth = (Slots > 1) ? $clog2(Slots) : 1;
+  localparam logic [PointerWidth-1:0] LastSlot = PointerWidth'(Slots - 1);
   localparam logic [CountWidth-1:0] FullCount = CountWidth'(Depth);
 
-  logic [Width-1:0] storage[Depth];
+  logic [Width-1:0] storage[Slots];
   logic [PointerWidth-1:0] write_pointer;
   logic [PointerWidth-1:0] read_pointer;
   logic push_accept;
@@ -77,7 +83,7 @@ module kq_fifo #(
   // ===========================================================================
 
   always_ff @(posedge clk) begin
-    if (push_accept) begin
+    if (push_accept || WriteAlways) begin
       storage[write_pointer] <= push_data;
     end
   end

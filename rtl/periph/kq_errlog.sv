@@ -275,8 +275,9 @@ module kq_errlog
       };
 
   kq_fifo #(
-      .Width($bits(record_t)),
-      .Depth(LogDepth)
+      .Width      ($bits(record_t)),
+      .Depth      (LogDepth),
+      .WriteAlways(1'b1)
   ) u_log (
       .clk      (clk),
       .rst_n    (rst_n),
