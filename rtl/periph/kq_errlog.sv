@@ -298,8 +298,8 @@ module kq_errlog
   source_mask_t                     source_event;
   logic         [DropsAddWidth-1:0] drop_add;
   logic         [   DropsWidth-1:0] drops;
-  logic         [   DropsWidth-1:0] drops_base;
   logic         [     DropsWidth:0] drops_sum;
+  logic         [   DropsWidth-1:0] drops_next;
   source_mask_t                     sticky;
   logic                             drops_clear;
   source_mask_t                     sticky_clear;
@@ -320,8 +320,16 @@ module kq_errlog
     end
   end
 
-  assign drops_base = drops_clear ? '0 : drops;
-  assign drops_sum  = drops_base + (DropsWidth + 1)'(drop_add);
+  assign drops_sum = drops + (DropsWidth + 1)'(drop_add);
+
+  // A clear selects after the adder, so the register decode stays off the
+  // carry chain. The drops of one cycle cannot saturate the counter.
+  always_comb begin
+    drops_next = drops_sum[DropsWidth] ? '1 : drops_sum[DropsWidth-1:0];
+    if (drops_clear) begin
+      drops_next = DropsWidth'(drop_add);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -330,7 +338,7 @@ module kq_errlog
       sticky    <= '0;
     end else begin
       drop_last <= drop;
-      drops     <= drops_sum[DropsWidth] ? '1 : drops_sum[DropsWidth-1:0];
+      drops     <= drops_next;
       sticky    <= (sticky & ~sticky_clear) | source_event;
     end
   end
