@@ -4,8 +4,9 @@
 
 module kq_fifo_tb;
 
-  localparam int Lanes = 5;
-  localparam int LaneDepth[Lanes] = '{1, 2, 3, 5, 16};
+  localparam int Lanes = 7;
+  localparam int LaneDepth[Lanes] = '{1, 2, 3, 5, 16, 1, 16};
+  localparam bit LaneWriteAlways[Lanes] = '{0, 0, 0, 0, 0, 1, 1};
   localparam int DataWidth = 12;
   localparam int ResetCycles = 4;
   localparam int Cycles = 200000;
@@ -72,8 +73,9 @@ module kq_fifo_tb;
     int                    full_both_cycles;
 
     kq_fifo #(
-        .Width(DataWidth),
-        .Depth(Depth)
+        .Width      (DataWidth),
+        .Depth      (Depth),
+        .WriteAlways(LaneWriteAlways[lane])
     ) u_dut (
         .clk      (clk),
         .rst_n    (rst_n),
