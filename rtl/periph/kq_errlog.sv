@@ -81,7 +81,6 @@ module kq_errlog
   } record_t;
 
   typedef struct packed {
-    time_t                     stamp;
     err_code_e                 code;
     logic [ErrDetailWidth-1:0] detail;
   } slot_t;
@@ -157,7 +156,10 @@ module kq_errlog
   lane_mask_t grant;
   lane_mask_t take;
   lane_mask_t drop;
-  slot_t      slot     [NumLanes];
+  lane_mask_t took;
+  slot_t      slot        [NumLanes];
+  time_t      slot_stamp  [NumLanes];
+  time_t      report_time;
 
   // A slot that drains in this cycle takes a new event at once.
   assign take = event_valid & (~occupied | grant);
@@ -166,18 +168,31 @@ module kq_errlog
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       occupied <= '0;
+      took     <= '0;
     end else begin
       occupied <= take | (occupied & ~grant);
+      took     <= take;
     end
   end
 
-  // The slots and the log hold the time base of the report cycle, and the
-  // cycle of the event is formed when the head is read. This keeps the
-  // 48-bit decrement off the fanout from the time base port to every slot.
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < NumLanes; lane++) begin
       if (take[lane]) begin
-        slot[lane] <= '{stamp: now, code: event_code[lane], detail: event_detail[lane]};
+        slot[lane] <= '{code: event_code[lane], detail: event_detail[lane]};
+      end
+    end
+  end
+
+  // The time base is registered once and copied into a slot in the cycle
+  // after its take, so the time base port and the arbiter decision reach 48
+  // flops instead of a stamp per lane. A record moved in that cycle reads the
+  // register. The slots and the log hold the time base of the report cycle,
+  // and the cycle of the event is formed when the head is read.
+  always_ff @(posedge clk) begin
+    report_time <= now;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      if (took[lane]) begin
+        slot_stamp[lane] <= report_time;
       end
     end
   end
@@ -253,15 +268,16 @@ module kq_errlog
 
   assign log_push = grant != '0;
   assign log_push_data = '{
-          stamp: slot[grant_index].stamp,
+          stamp: ((winner & took) != '0) ? report_time : slot_stamp[grant_index],
           source: grant_source,
           code: slot[grant_index].code,
           detail: slot[grant_index].detail
       };
 
   kq_fifo #(
-      .Width($bits(record_t)),
-      .Depth(LogDepth)
+      .Width      ($bits(record_t)),
+      .Depth      (LogDepth),
+      .WriteAlways(1'b1)
   ) u_log (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -282,8 +298,8 @@ module kq_errlog
   source_mask_t                     source_event;
   logic         [DropsAddWidth-1:0] drop_add;
   logic         [   DropsWidth-1:0] drops;
-  logic         [   DropsWidth-1:0] drops_base;
   logic         [     DropsWidth:0] drops_sum;
+  logic         [   DropsWidth-1:0] drops_next;
   source_mask_t                     sticky;
   logic                             drops_clear;
   source_mask_t                     sticky_clear;
@@ -304,8 +320,16 @@ module kq_errlog
     end
   end
 
-  assign drops_base = drops_clear ? '0 : drops;
-  assign drops_sum  = drops_base + (DropsWidth + 1)'(drop_add);
+  assign drops_sum = drops + (DropsWidth + 1)'(drop_add);
+
+  // A clear selects after the adder, so the register decode stays off the
+  // carry chain. The drops of one cycle cannot saturate the counter.
+  always_comb begin
+    drops_next = drops_sum[DropsWidth] ? '1 : drops_sum[DropsWidth-1:0];
+    if (drops_clear) begin
+      drops_next = DropsWidth'(drop_add);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -314,7 +338,7 @@ module kq_errlog
       sticky    <= '0;
     end else begin
       drop_last <= drop;
-      drops     <= drops_sum[DropsWidth] ? '1 : drops_sum[DropsWidth-1:0];
+      drops     <= drops_next;
       sticky    <= (sticky & ~sticky_clear) | source_event;
     end
   end
