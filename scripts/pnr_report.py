@@ -14,7 +14,7 @@ CLOCK_PERIOD = 3125.0
 CELL_LIMIT = 40000
 GROUP_RE = re.compile(r"^(\S+)\s+(-?\d+(?:\.\d+)?)\s*$")
 HEADER_RE = re.compile(r"^(Group\s+Slack|-+|\s*)$")
-UNROUTED_RE = re.compile(r"^unrouted nets (\d+)\s*$", re.M)
+UNROUTED_RE = re.compile(r"^unrouted nets (\d+)$")
 CHECK_RES = {
     "clock": re.compile(r"^clock (\S+) period (\d+\.\d+) source (\S+) propagated ([01])$"),
     "registers": re.compile(r"^registers (\d+)$"),
@@ -60,6 +60,14 @@ def slack(path):
     if not groups:
         raise ReportError(f"no path group in {path}")
     return min(groups)
+
+
+def unrouted(path):
+    lines = read_text(path).splitlines()
+    match = UNROUTED_RE.match(lines[0]) if len(lines) == 1 else None
+    if not match:
+        raise ReportError(f"{path}: expected the one line of the unrouted count")
+    return int(match.group(1))
 
 
 def run_cost(path):
@@ -141,10 +149,7 @@ def read_unit(work):
     for corner in CORNERS:
         row[f"setup {corner}"] = slack(reports / f"kq_setup_{corner}.rpt")
         row[f"hold {corner}"] = slack(reports / f"kq_hold_{corner}.rpt")
-    match = UNROUTED_RE.search(read_text(reports / "kq_unrouted.rpt"))
-    if not match:
-        raise ReportError(f"no unrouted count in {reports / 'kq_unrouted.rpt'}")
-    row["unrouted"] = int(match.group(1))
+    row["unrouted"] = unrouted(reports / "kq_unrouted.rpt")
     row["problems"] = coverage(reports)
     if row["cells"] >= CELL_LIMIT:
         row["problems"].append(f"{row['cells']} cells, must stay under {CELL_LIMIT}")

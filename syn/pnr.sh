@@ -41,8 +41,18 @@ if [ -n "${PNR_UNIT:-}" ]; then
 else
   units=$(flow_var KQ_PNR_UNITS)
 fi
-if [ -z "$units" ]; then
+# A unit named twice would be laid out twice at once in the same folder.
+units=$(echo $units | tr ' ' '\n' | awk '!seen[$0]++' | tr '\n' ' ')
+if [ -z "${units// /}" ]; then
   echo "FAIL pnr: no units to run"
+  exit 1
+fi
+
+# Units with interface ports are cut from the netlists of make synth, which
+# must have been built from this RTL (see syn/synth.sh).
+if ! rtl=$( (cd "$root" && cat $(sed -e 's://.*$::' -e '/^[[:space:]]*$/d' rtl/kq_rtl.f) \
+  syn/kq_channel_syn.sv) | sha256sum | cut -d' ' -f1); then
+  echo "FAIL pnr: cannot read the RTL listed in rtl/kq_rtl.f"
   exit 1
 fi
 
@@ -68,23 +78,28 @@ layout() {
   echo "pnr: $unit in $work"
 
   # source of the unit
-  local source_args=() module= from= kept
+  local source_args=() module= built= kept
   if [[ $channel_units == *" $unit "* ]]; then
     module="$unit\$kq_channel_syn.u_channel.u_${unit#kq_}"
-    from=$syn/kq_channel/results/asap7/kq_channel/base/1_2_yosys.v
+    built=$syn/kq_channel
   elif [[ $top_units == *" $unit "* ]]; then
     module="$unit\$kq_top.u_${unit#kq_}"
-    from=$syn/kq_top/results/asap7/kq_top/base/1_2_yosys.v
+    built=$syn/kq_top
   elif [[ $readout_units == *" $unit "* ]]; then
     for kept in $readout_keep; do
       [[ $kept == "$unit\$"* ]] && module=$kept
     done
-    from=$syn/kq_top/results/asap7/kq_top/base/1_2_yosys.v
+    built=$syn/kq_top
   elif [[ $rtl_units != *" $unit "* ]]; then
     echo "FAIL pnr: $unit is in no unit list of syn/config.mk"
     return 1
   fi
   if [[ $rtl_units != *" $unit "* ]]; then
+    if [ ! -f "$built/rtl.sha256" ] || [ "$(cat "$built/rtl.sha256")" != "$rtl" ]; then
+      echo "FAIL pnr: $unit needs a netlist in $built built from this RTL, run make synth"
+      return 1
+    fi
+    local from=$built/results/asap7/${built##*/}/base/1_2_yosys.v
     if ! python3 "$root/syn/netlist.py" extract "$from" "$module" "$unit" "$work/$unit.v"; then
       echo "FAIL pnr: $unit needs the netlists of make synth"
       return 1

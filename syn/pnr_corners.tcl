@@ -63,18 +63,28 @@ check_setup -verbose -no_input_delay -no_output_delay -multiple_clock -no_clock 
 
 # Check_setup lists neither a port with a maximum delay only, which has no
 # minimum arrival and so no timed hold path, nor a path cut by an exception or
-# a constant. Both are read back from the constraints as loaded.
+# a constant. Both are read back from the constraints as loaded. Any command
+# other than the clock and the port delays counts as an exception, so that a
+# false path, a constant, a clock latency, uncertainty or derate cannot ease a
+# path unseen, nor can a port delay taken from another reference.
 set sdc $reports/kq_corners.sdc
 write_sdc -no_timestamp $sdc
 set bounds [dict create]
 set exceptions 0
 set stream [open $sdc r]
-foreach line [split [read $stream] "\n"] {
-  if {[regexp {^set_(false_path|multicycle_path|max_delay|min_delay|disable_timing|case_analysis|clock_groups|logic_\w+)\M} $line]} {
+set text [string map [list "\\\n" " "] [read $stream]]
+close $stream
+foreach line [split $text "\n"] {
+  if {[regexp {^\s*(#.*)?$} $line]} {
+    continue
+  }
+  if {[regexp {^(current_design|create_clock|set_propagated_clock)\M} $line]} {
+    continue
+  }
+  if {![regexp {^set_(input|output)_delay .*\[get_ports \{(.+)\}\]$} $line -> direction ports] ||
+      [regexp { -(clock_fall|reference_pin|network_latency_included|source_latency_included)\M} $line]} {
     incr exceptions
     puts "timing exception: $line"
-  }
-  if {![regexp {^set_(input|output)_delay .*\[get_ports \{(.+)\}\]$} $line -> direction ports]} {
     continue
   }
   if {[regexp { -min } $line]} {
@@ -90,7 +100,6 @@ foreach line [split [read $stream] "\n"] {
     }
   }
 }
-close $stream
 
 proc port_bounds {bounds direction ports} {
   set missing {min 0 max 0}

@@ -86,7 +86,16 @@ stat() {
   echo "$base/$1/reports/asap7/$2/base/synth_stat.txt"
 }
 
+# Hash of the RTL that a netlist was built from. syn/pnr.sh cuts units only
+# from a netlist whose rtl.sha256 matches the RTL it is run on. It is taken
+# before synthesis starts, so that an edit during the run leaves a mismatch.
+rtl_stamp() {
+  (cd "$root" && cat $(sed -e 's://.*$::' -e '/^[[:space:]]*$/d' rtl/kq_rtl.f) \
+    syn/kq_channel_syn.sv) | sha256sum | cut -d' ' -f1
+}
+
 begin=$(date +%s)
+rtl=$(rtl_stamp)
 
 # =============================================================================
 # One channel or one unit
@@ -94,6 +103,7 @@ begin=$(date +%s)
 
 if [ "$top" != kq_top ]; then
   run_flow "$top" "$top"
+  echo "$rtl" >"$base/$top/rtl.sha256"
   design=$top
   [ "$top" = kq_channel ] && design=kq_channel_syn
   run_sta "$top" "$(netlist "$top" "$top")" "$design"
@@ -119,9 +129,11 @@ if [ -n "${SYN_CHANNEL_FROM:-}" ]; then
 elif [ -f "$(netlist kq_channel kq_channel)" ] && [ -f "$channel_stamp" ] &&
   [ "$(cat "$channel_stamp")" = "$stamp" ]; then
   echo "synth: kq_channel netlist matches the sources, kept"
+  echo "$rtl" >"$base/kq_channel/rtl.sha256"
   channel_pid=
 else
-  (run_flow kq_channel kq_channel && echo "$stamp" >"$channel_stamp") &
+  (run_flow kq_channel kq_channel && echo "$stamp" >"$channel_stamp" &&
+    echo "$rtl" >"$base/kq_channel/rtl.sha256") &
   channel_pid=$!
 fi
 
@@ -131,10 +143,11 @@ top_stamp=$base/kq_top/sources.sha256
 if [ -f "$(netlist kq_top kq_top)" ] && [ -f "$top_stamp" ] &&
   [ "$(cat "$top_stamp")" = "$stamp" ]; then
   echo "synth: kq_top netlist matches the sources, kept"
+  echo "$rtl" >"$base/kq_top/rtl.sha256"
   top_pid=
 else
   (run_flow kq_top kq_top KQ_CHANNEL_SHELL="$base/kq_channel_shell.sv" &&
-    echo "$stamp" >"$top_stamp") &
+    echo "$stamp" >"$top_stamp" && echo "$rtl" >"$base/kq_top/rtl.sha256") &
   top_pid=$!
 fi
 

@@ -232,7 +232,7 @@ stated above, and the unit fails otherwise. The checks are listed below.
 |---|---|
 | clock | one clock `clk` at the period above. In a unit with registers it comes from the `clk` port and is propagated through the clock tree. A unit without registers (`kq_reg_xbar`) is timed against a virtual clock |
 | port delays | a minimum and a maximum delay on every port except `clk` |
-| exceptions | no false path, multicycle path, path delay, disabled arc, case analysis or clock group in the constraints as loaded |
+| exceptions | no command in the constraints as loaded besides the clock, its propagation and the port delays, so no false path, multicycle path, path delay, disabled arc, case analysis, clock group, clock latency, uncertainty or derate, and no port delay taken from a falling edge or a reference pin or with the clock latency included |
 | `check_setup` | no unconstrained endpoint, unclocked register, port without delay, combinational loop or clock conflict |
 | parasitics | extracted parasitics on every net with a load |
 | size | fewer than 40,000 cells, hold buffers included |
@@ -242,7 +242,10 @@ between -0.05 and 0 ps as 0.0.
 
 Units with flat ports are synthesized from the RTL. Units with interface
 ports are cut from the netlists of `make synth`, the channel units from the
-channel netlist and the shared units from the top-level netlist.
+channel netlist and the shared units from the top-level netlist. `make synth`
+stamps each netlist with a hash of the RTL it was built from
+(`rtl.sha256`), and a unit cut from a netlist without the stamp of the
+current RTL fails.
 
 The minimum input delay of 0 refers to the ideal clock, as if the driving
 flop of the neighbouring unit had no clock tree. Once a unit has its own
