@@ -249,7 +249,7 @@ KQ_PNR_READOUT_UNITS = kq_ro_regs kq_weight_mem
 # of the two AXI port gates of kq_top. kq_env holds one bit of it, the run
 # state of the envelope.
 
-KQ_STATS_COUNTED_BITS ?= 8
+KQ_STATS_COUNTED_BITS = 8
 
 # Peak memory of each layout in GB, the measured peak rounded up with about
 # 10 % to spare, so that make pnr can run units side by side within the
@@ -265,5 +265,5 @@ KQ_PNR_PEAK_DEFAULT_GB = 2
 
 # The release list. kq_sincos, a part of kq_nco, is kept as the quick check of
 # the flow.
-KQ_PNR_UNITS ?= $(filter-out kq_sincos,$(KQ_PNR_RTL_UNITS)) $(KQ_PNR_CHANNEL_UNITS) \
-                $(KQ_PNR_TOP_UNITS) $(KQ_PNR_READOUT_UNITS)
+KQ_PNR_UNITS = $(filter-out kq_sincos,$(KQ_PNR_RTL_UNITS)) $(KQ_PNR_CHANNEL_UNITS) \
+               $(KQ_PNR_TOP_UNITS) $(KQ_PNR_READOUT_UNITS)

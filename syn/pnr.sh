@@ -202,4 +202,11 @@ for unit in $units; do
   args+=("$base/$unit")
 done
 python3 "$root/scripts/pnr_report.py" "${args[@]}" || status=1
+
+# A run of some units only is no release run, whatever its result.
+left=0
+for unit in $(flow_var KQ_PNR_UNITS); do
+  [[ " $units " == *" $unit "* ]] || left=$((left + 1))
+done
+[ $left -gt 0 ] && echo "pnr: $left units of KQ_PNR_UNITS were not laid out in this run"
 exit $status
